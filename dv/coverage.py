@@ -15,7 +15,8 @@ What is counted, over the files under --rtl only:
            instances, parameter sets and generate copies of a statement share
            the place, so their counts are added.
   line     a source line named by a line or branch point.  It is covered when
-           every point that names it was reached at least once.
+           every point that names it was reached at least once.  An else arm
+           without statements names no line and counts as a branch only.
   branch   one arm of a decision: the if and else arms and the then and else
            arms of ?: (Verilator's branch points), and each case item and each
            if of an else-if chain (its line points other than "block").
@@ -49,6 +50,8 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
+# the runner is imported for its row reader and judge; keep its cache out of the tree
+sys.dont_write_bytecode = True
 import run_tests  # noqa: E402
 
 VERILATOR_FLAGS = [
@@ -216,7 +219,8 @@ def summarize(points, root, rtl, waivers):
             table[place] = {"path": path, "line": line, "kind": kind,
                             "comment": point.get("o", ""), "count": 0,
                             "branch": is_branch(point),
-                            "lines": source_lines(point.get("S"), line)}
+                            "lines": source_lines(point.get("S"), line)
+                            if "S" in point or kind == "line" else set()}
             if waiver:
                 table[place]["waiver"] = waiver
                 waiver["points"] += 1
@@ -261,6 +265,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def figure(hit, total):
+    return f"{percent(hit, total):.1f}" if total else "-"
+
+
 def ranges_of(numbers):
     spans = []
     for number in sorted(numbers):
@@ -272,6 +280,20 @@ def ranges_of(numbers):
 
 
 # steps
+
+def read_times(path):
+    times = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as table:
+            for text in table.read().splitlines()[1:]:
+                fields = text.split("\t")
+                if len(fields) >= 3:
+                    try:
+                        times[fields[0]] = float(fields[2])
+                    except ValueError:
+                        pass
+    return times
+
 
 def run_logged(command, log_path, cwd, timeout=None):
     with open(log_path, "w", encoding="utf-8") as log:
@@ -349,7 +371,8 @@ def write_report(report_path, context):
     out.append("Line and branch coverage of the RTL")
     out.append("")
     out.append(f"Tests: {len(context['results'])} rows of {context['tests']}, "
-               f"built with verilator {' '.join(VERILATOR_FLAGS)}")
+               f"built with verilator {' '.join(VERILATOR_FLAGS)}. "
+               "The figures merge the rows that passed.")
     for name, status, detail, elapsed in context["results"]:
         out.append(f"  {status:<10} {name:<32} {elapsed:7.1f} s  {detail}")
     for name, reason in context["skipped"]:
@@ -367,8 +390,8 @@ def write_report(report_path, context):
         total_hit += hit
         total_branches += branches
         total_taken += taken
-        out.append(f"{path:<40} {hit:>7}/{lines:<7} {percent(hit, lines):6.1f} "
-                   f"{taken:>7}/{branches:<7} {percent(taken, branches):6.1f}")
+        out.append(f"{path:<40} {hit:>7}/{lines:<7} {figure(hit, lines):>6} "
+                   f"{taken:>7}/{branches:<7} {figure(taken, branches):>6}")
     out.append(f"{'total':<40} {total_hit:>7}/{total_lines:<7} "
                f"{percent(total_hit, total_lines):6.1f} "
                f"{total_taken:>7}/{total_branches:<7} {percent(total_taken, total_branches):6.1f}")
@@ -445,6 +468,7 @@ def main():
         resolve_functions(waivers, args.root)
         rows = run_tests.read_rows(os.path.join(args.root, args.tests))
         rows, skipped = choose_rows(rows, args.select, args.exclude)
+        listed = list(rows)
     except (OSError, CoverageError, run_tests.ListError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 2
@@ -460,7 +484,11 @@ def main():
         if os.path.exists(os.path.join(build_dir, stale)):
             os.remove(os.path.join(build_dir, stale))
 
-    # the testbenches build side by side, and each one's rows start when it is built
+    # the testbenches build side by side, and each one's rows start when it is built,
+    # the longest of the last run first
+    times_path = os.path.join(build_dir, "results.tsv")
+    last_times = read_times(times_path)
+    rows.sort(key=lambda row: -last_times.get(row["name"], 0.0))
     targets = sorted({(row["top"], row["filelist"]) for row in rows})
     results = []
     data_files = []
@@ -490,8 +518,12 @@ def main():
             print(line, flush=True)
     if failed and not results:
         return 1
-    order = {row["name"]: i for i, row in enumerate(rows)}
+    order = {row["name"]: i for i, row in enumerate(listed)}
     results.sort(key=lambda result: order[result[0]])
+    with open(times_path, "w", encoding="utf-8") as table:
+        table.write("name\tstatus\tseconds\tdetail\n")
+        for name, status, detail, elapsed in results:
+            table.write(f"{name}\t{status}\t{elapsed:.1f}\t{detail}\n")
 
     merged_path = os.path.join(build_dir, "merged.dat")
     if not data_files:
@@ -505,8 +537,12 @@ def main():
         return 1
     annotate = os.path.join(build_dir, "annotated")
     shutil.rmtree(annotate, ignore_errors=True)
-    run_logged(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1",
-                merged_path], os.path.join(build_dir, "annotate.log"), args.root)
+    code = run_logged(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1",
+                       merged_path], os.path.join(build_dir, "annotate.log"), args.root)
+    if code != 0:
+        print(f"coverage: verilator_coverage could not annotate, see {build_dir}/annotate.log",
+              file=sys.stderr)
+        failed = True
 
     points = read_data(merged_path)
     rtl = os.path.normpath(args.rtl) + os.sep

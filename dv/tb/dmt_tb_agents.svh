@@ -283,6 +283,8 @@ class dmt_host;
   bit read_address_done;
   int response_ready_percent;
   int unsigned live_counts[LIVE_COUNTS];
+  int unsigned live_counts_started[LIVE_COUNTS];
+  int unsigned live_counts_older[LIVE_COUNTS];
   longint live_last_cycle[LIVE_COUNTS];
 
   function new(virtual dmt_tb_if vif);
@@ -421,6 +423,7 @@ class dmt_host;
       read_address_done = 1'b1;
       read_now.address_cycle = cycle;
       read_now.snapshot = live_counts;
+      read_now.snapshot_older = live_counts_older;
       read_now.snapshot_last = live_last_cycle;
     end
   endfunction

@@ -270,7 +270,11 @@ class dmt_env;
     resets++;
     host.drop_all();
     board.drop_all();
-    foreach (host.live_counts[i]) host.live_counts[i] = 0;
+    foreach (host.live_counts[i]) begin
+      host.live_counts[i] = 0;
+      host.live_counts_started[i] = 0;
+      host.live_counts_older[i] = 0;
+    end
     model.reset();
     parser.schedule.delete();
     init_not_done_cycle = -1;
@@ -300,6 +304,8 @@ class dmt_env;
     logic [63:0] data;
     bit last;
     cycle++;
+    host.live_counts_older   = host.live_counts_started;
+    host.live_counts_started = host.live_counts;
     if (vif.rst_n !== 1'b1) begin
       if (!in_reset) enter_reset();
       release_edges = 0;

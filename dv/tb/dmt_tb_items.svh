@@ -427,8 +427,9 @@ class dmt_key;
   longint result_cycle;
 endclass
 
-// events seen at the ports before a cycle: results, drops, punts, dropped keys, accepted keys,
-// then per table the delivered results that executed it and that hit in it
+// events seen at the ports before a cycle (and before the cycle before it): results, drops,
+// punts, dropped keys, accepted keys, then per table the delivered results that executed it and
+// that hit in it
 localparam int LIVE_RESULTS = 0;
 localparam int LIVE_DROPS = 1;
 localparam int LIVE_PUNTS = 2;
@@ -456,5 +457,6 @@ class dmt_axil_request;
   longint data_cycle;
   longint response_cycle;
   int unsigned snapshot[LIVE_COUNTS];
+  int unsigned snapshot_older[LIVE_COUNTS];
   longint snapshot_last[LIVE_COUNTS];
 endclass

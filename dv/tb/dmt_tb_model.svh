@@ -67,20 +67,6 @@ class dmt_rule_store;
     foreach (keys[i]) history.delete(keys[i]);
   endfunction
 
-  // every rule in force at an epoch
-  function void rules_at(int epoch, output dmt_rule rules[$]);
-    bit seen[string];
-    rules.delete();
-    foreach (committed[id]) seen[id] = 1'b1;
-    foreach (history[e]) begin
-      if (e > epoch) foreach (history[e].rule[id]) seen[id] = 1'b1;
-    end
-    foreach (seen[id]) begin
-      dmt_rule rule = get(id, epoch);
-      if (rule != null) rules.push_back(rule);
-    end
-  endfunction
-
   function int count();
     return committed.size();
   endfunction
@@ -113,6 +99,7 @@ class dmt_model;
   dmt_rule acl_released[2][$];
   dmt_rule acl_cancelled[2][$];
   int acl_table_full[2];
+  int acl_bucket_cache[string];
 
   // ACL lookups of checked results with several matching rules, and ties among them
   bit counting;
@@ -249,6 +236,16 @@ class dmt_model;
     acl_cancelled[a].delete();
   endfunction
 
+  // candidate buckets by rule and memory, as a rule is judged and then applied
+  function int acl_bucket_cached(dmt_rule rule, int memory);
+    string name = $sformatf("%0d_%s", memory, rule.id());
+    if (!acl_bucket_cache.exists(name)) begin
+      if (acl_bucket_cache.size() > 200_000) acl_bucket_cache.delete();
+      acl_bucket_cache[name] = acl_bucket_of(rule.key, memory);
+    end
+    return acl_bucket_cache[name];
+  endfunction
+
   // the slot an add takes: memory and bucket, memory -1 for the stash, -2 for none
   function void acl_place(int t, dmt_rule rule, bit cancelled_free, output int memory,
                           output int bucket);
@@ -260,7 +257,7 @@ class dmt_model;
       int b;
       int free;
       if (acl_owner[a][m] != rule.mask_index) continue;
-      b = acl_bucket_of(rule.key, m);
+      b = acl_bucket_cached(rule, m);
       free = int'(ACL_WAYS) - acl_used[a][m][b];
       if (cancelled_free)
         foreach (acl_cancelled[a][i])
@@ -373,43 +370,43 @@ class dmt_model;
   endfunction
 
   function dmt_rule lookup(int t, key_t key, int e);
-    dmt_rule rules[$];
     dmt_rule best;
     case (TABLE_KIND[t])
       KIND_EXACT: return store[t].get(exact_id(key_trim(t, key)), e);
       KIND_ACL: begin
+        // at most one rule per mask and masked key, so each mask is one look-up
         int match_count = 0;
         if (!acl_built) return null;
-        store[t].rules_at(e, rules);
-        foreach (rules[i]) begin
-          logic [ACL_KEY_W-1:0] mask = acl_mask[t==1?0 : 1][rules[i].mask_index];
-          if ((key[ACL_KEY_W-1:0] & mask) != rules[i].key[ACL_KEY_W-1:0]) continue;
+        for (int m = 0; m < int'(ACL_MASKS); m++) begin
+          logic [ACL_KEY_W-1:0] masked = key[ACL_KEY_W-1:0] & acl_mask[t==1?0 : 1][m];
+          dmt_rule rule = store[t].get($sformatf("a%0d_%h", m, masked), e);
+          if (rule == null) continue;
           match_count++;
-          if (counting && best != null && rules[i].priority_value == best.priority_value) begin
+          if (counting && best != null && rule.priority_value == best.priority_value) begin
             acl_priority_ties++;
-            if (rules[i].rule_id == best.rule_id) acl_rule_id_ties++;
+            if (rule.rule_id == best.rule_id) acl_rule_id_ties++;
           end
-          if (best == null || rules[i].priority_value > best.priority_value ||
-              (rules[i].priority_value == best.priority_value &&
-               (rules[i].rule_id < best.rule_id ||
-                (rules[i].rule_id == best.rule_id && rules[i].mask_index < best.mask_index))))
-            best = rules[i];
+          if (best == null || rule.priority_value > best.priority_value ||
+              (rule.priority_value == best.priority_value &&
+               (rule.rule_id < best.rule_id ||
+                (rule.rule_id == best.rule_id && rule.mask_index < best.mask_index))))
+            best = rule;
         end
         if (counting && match_count > 1) acl_multiple_matches++;
         return best;
       end
       default: begin
+        // the longest length first, one look-up each
         int vrf = int'(key[7:0]);
         int family = int'(key[8]);
         logic [63:0] address = key[79:16];
         if (!route_built) return null;
-        store[t].rules_at(e, rules);
-        foreach (rules[i]) begin
-          if (rules[i].vrf != vrf || rules[i].family != family) continue;
-          if (prefix_trim(address, rules[i].length) != rules[i].prefix) continue;
-          if (best == null || rules[i].length > best.length) best = rules[i];
+        for (int length = family == 1 ? 64 : 32; length >= 0; length--) begin
+          logic [63:0] prefix = prefix_trim(address, length);
+          best = store[t].get($sformatf("r%0d_%0d_%0d_%h", vrf, family, length, prefix), e);
+          if (best != null) return best;
         end
-        return best;
+        return null;
       end
     endcase
   endfunction

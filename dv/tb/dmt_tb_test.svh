@@ -608,6 +608,7 @@ class dmt_test;
   extern function void bucket_mates(int t, key_t key, int count, output key_t mates[$]);
   extern function key_t crowded_key(int t, int tries);
   extern task test_sweep_reopen();
+  extern function bit has_word(string list, string word);
   extern task reset_now(string what);
   extern task after_reset(key_t keys[$], int tables[$], string what);
   extern task test_reset_walks();

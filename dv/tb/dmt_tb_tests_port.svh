@@ -327,6 +327,7 @@ task dmt_test::check_live_counter(logic [15:0] address, longint not_before, outp
   int unsigned high;
   int unsigned in_flight;
   int offset = int'(address);
+  int index;
   longint last_event = -1;
   checked = 1'b0;
   request.address = address;
@@ -338,41 +339,33 @@ task dmt_test::check_live_counter(logic [15:0] address, longint not_before, outp
   accepted = request.address_cycle;
   data = request.read_data;
   in_flight = request.snapshot[LIVE_KEYS] - request.snapshot[LIVE_RESULTS];
+
+  // An event of the read's cycle is not counted yet, one of the cycle before may be, and one
+  // two cycles back is counted.
   case (offset)
-    'h020: begin
-      low = request.snapshot[LIVE_OVERRUNS];
-      last_event = request.snapshot_last[LIVE_OVERRUNS];
-      high = low;
-    end
-    'h030: begin
-      low = request.snapshot[LIVE_RESULTS];
-      last_event = request.snapshot_last[LIVE_RESULTS];
-      high = low;
-    end
-    'h034: begin
-      low = request.snapshot[LIVE_DROPS];
-      last_event = request.snapshot_last[LIVE_DROPS];
-      high = low;
-    end
-    'h038: begin
-      low = request.snapshot[LIVE_PUNTS];
-      last_event = request.snapshot_last[LIVE_PUNTS];
-      high = low;
-    end
-    default: begin
-      int t = (offset - 'h100) / 16;
-      if (offset[3:0] == 4'h0) begin
-        low  = request.snapshot[LIVE_LOOKUPS+t];
-        high = low + in_flight;
-      end else if (offset[3:0] == 4'h4) begin
-        low  = request.snapshot[LIVE_HITS+t];
-        high = low + in_flight;
-      end else begin
-        low  = request.snapshot[LIVE_LOOKUPS+t] - request.snapshot[LIVE_HITS+t];
-        high = low + in_flight;
-      end
-    end
+    'h020:   index = LIVE_OVERRUNS;
+    'h030:   index = LIVE_RESULTS;
+    'h034:   index = LIVE_DROPS;
+    'h038:   index = LIVE_PUNTS;
+    default: index = -1;
   endcase
+  if (index >= 0) begin
+    low = request.snapshot_older[index];
+    high = request.snapshot[index];
+    last_event = request.snapshot_last[index];
+  end else begin
+    int t = (offset - 'h100) / 16;
+    if (offset[3:0] == 4'h0) begin
+      low  = request.snapshot_older[LIVE_LOOKUPS+t];
+      high = request.snapshot[LIVE_LOOKUPS+t] + in_flight;
+    end else if (offset[3:0] == 4'h4) begin
+      low  = request.snapshot_older[LIVE_HITS+t];
+      high = request.snapshot[LIVE_HITS+t] + in_flight;
+    end else begin
+      low  = request.snapshot_older[LIVE_LOOKUPS+t] - request.snapshot_older[LIVE_HITS+t];
+      high = request.snapshot[LIVE_LOOKUPS+t] - request.snapshot[LIVE_HITS+t] + in_flight;
+    end
+  end
   checked = 1'b1;
   if (request.response !== 2'b00 || data < low || data > high)
     dmt_report::error($sformatf(
@@ -474,7 +467,8 @@ task dmt_test::test_counters();
   cycles(100);
   quiesce();
 
-  // reads in the cycle of a dropped key or a result, and one and two cycles after it
+  // reads in the cycle of a dropped key or a result, and one and two cycles after it: not
+  // counted, counted or not, counted
   for (int k = 0; k < 3; k++) begin
     for (int which = 0; which < 2; which++) begin
       longint event_cycle = env.cycle + 8;
@@ -519,11 +513,15 @@ task dmt_test::test_counters();
     while (!request.done && env.cycle < limit) @(posedge vif.clk);
     cycles(4);
     model.int_status[0] = k == 0;
-    $display("MEASURE counters INT_STATUS_clear_at_overrun_plus=%0d,%0d", request.address_cycle -
-             event_cycle, request.data_cycle - event_cycle);
+    $display("MEASURE counters INT_STATUS_clear_at_overrun_plus=%0d,%0d",
+             request.address_cycle - event_cycle, request.data_cycle - event_cycle);
     if (request.address_cycle != event_cycle + k || request.data_cycle != event_cycle + k)
-      dmt_report::error($sformatf("INT_STATUS write taken at cycles %0d/%0d, wanted %0d",
-                                  request.address_cycle, request.data_cycle, event_cycle + k));
+      dmt_report::error($sformatf(
+                        "INT_STATUS write taken at cycles %0d/%0d, wanted %0d",
+                        request.address_cycle,
+                        request.data_cycle,
+                        event_cycle + k
+                        ));
     check_register(16'h010);
   end
   quiesce();

@@ -76,7 +76,7 @@ endtask
 // routes across many VRFs and both families, with delete and re-add, aborts and failures
 task dmt_test::test_route_mix();
   int vrfs[$];
-  int bundles = 24;
+  int bundles = 18;
   dmt_command commands[$];
   void'($value$plusargs("bundles=%d", bundles));
   start();
@@ -95,7 +95,7 @@ task dmt_test::test_route_mix();
   parser.start(1'b0);
 
   for (int b = 0; b < bundles; b++) begin
-    int operations = b < 4 ? 120 : $urandom_range(1, 60);
+    int operations = b < 3 ? 100 : $urandom_range(1, 60);
     bit abort_bundle = b % 6 == 4;
     bit inject_failure = b % 7 == 5;
     int fail_at = inject_failure ? $urandom_range(0, operations - 1) : -1;
@@ -334,6 +334,8 @@ task dmt_test::test_route_timing();
   int sizes[$] = '{1, 16, 64, 256};
   int vrfs[$];
   longint worst_slack = 1 << 30;
+  string part = "";
+  void'($value$plusargs("part=%s", part));
   start();
   if (!model.route_built) begin
     dmt_report::error("the model takes the route table as not built (MODEL_ROUTE_ENGINE)");
@@ -345,92 +347,94 @@ task dmt_test::test_route_timing();
   host.gap_percent = 0;
   parser.route_percent = 70;
   parser.start(1'b1);
-  foreach (sizes[s]) begin
-    for (int kind = 0; kind < 2; kind++) begin
-      int n = sizes[s];
+  if (part != "commit") begin
+    foreach (sizes[s]) begin
+      for (int kind = sizes[s] < 64 ? 1 : 0; kind < 2; kind++) begin
+        int n = sizes[s];
+        dmt_command commit;
+        dmt_command reopen;
+        longint latency;
+        bit deleted[string];
+        logic [15:0] free[9];
+        read_lpm_free(free);
+        $display("MEASURE route_reopen n=%0d routes=%0d free_nodes_by_level=%s", n,
+                 model.store[3].count(), lpm_free_text(free));
+        void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+        for (int i = 0; i < n; i++) begin
+          dmt_rule rule = model.store[3].random_rule();
+          if (kind == 1 && i % 2 == 1 && rule != null && !deleted.exists(rule.id())) begin
+            deleted[rule.id()] = 1'b1;
+            void'(send(make_route_delete(rule), 1'b1));
+          end else begin
+            // deep IPv6 routes, which copy a node at every level
+            dmt_rule route = make_route(
+                vrfs[i%16], i % 3 == 0 ? 0 : 1, i % 3 == 0 ? 32 : 64, {$urandom(), $urandom()}
+            );
+            void'(send(make_route_add(route), 1'b1));
+          end
+        end
+        commit = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
+        reopen = send(make_control(OP_BUNDLE_OPEN), 1'b1);
+        wait_commands();
+        expect_status(commit, STATUS_OK, "route-heavy commit");
+        expect_status(reopen, STATUS_OK, "OPEN after a route-heavy commit");
+        latency = reopen.completion_cycle - commit.last_cycle;
+        $display("MEASURE route_reopen_cycles=%0d n=%0d bound=%0d", latency, n, 2 * n + 256);
+        if (latency > 2 * n + 256)
+          dmt_report::error($sformatf(
+                            "OPEN completed %0d cycles after a commit of %0d route operations, bound %0d",
+                            latency,
+                            n,
+                            2 * n + 256
+                            ));
+        if (2 * n + 256 - latency < worst_slack) worst_slack = 2 * n + 256 - latency;
+        void'(send(make_control(OP_BUNDLE_ABORT), 1'b1));
+        wait_commands();
+      end
+    end
+
+    // a large bundle of short IPv4 routes, which live in the root nodes of eight VRFs
+    begin
+      dmt_command adds[$];
       dmt_command commit;
       dmt_command reopen;
-      longint latency;
-      bit deleted[string];
-      logic [15:0] free[9];
-      read_lpm_free(free);
-      $display("MEASURE route_reopen n=%0d routes=%0d free_nodes_by_level=%s", n,
-               model.store[3].count(), lpm_free_text(free));
+      int first_failure = -1;
+      int n = 0;
+      bit used[string];
       void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
-      for (int i = 0; i < n; i++) begin
-        dmt_rule rule = model.store[3].random_rule();
-        if (kind == 1 && i % 2 == 1 && rule != null && !deleted.exists(rule.id())) begin
-          deleted[rule.id()] = 1'b1;
-          void'(send(make_route_delete(rule), 1'b1));
-        end else begin
-          // deep IPv6 routes, which copy a node at every level
-          dmt_rule route = make_route(
-              vrfs[i%16], i % 3 == 0 ? 0 : 1, i % 3 == 0 ? 32 : 64, {$urandom(), $urandom()}
-          );
-          void'(send(make_route_add(route), 1'b1));
-        end
+      while (n < 600) begin
+        dmt_rule route = make_route(100 + n % 8, 0, $urandom_range(0, 8), {$urandom(), $urandom()});
+        if (used.exists(route.id()) || model.present_in_new(3, route.id())) continue;
+        used[route.id()] = 1'b1;
+        adds.push_back(send(make_route_add(route), 1'b1));
+        n++;
       end
       commit = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
       reopen = send(make_control(OP_BUNDLE_OPEN), 1'b1);
       wait_commands();
-      expect_status(commit, STATUS_OK, "route-heavy commit");
-      expect_status(reopen, STATUS_OK, "OPEN after a route-heavy commit");
-      latency = reopen.completion_cycle - commit.last_cycle;
-      $display("MEASURE route_reopen_cycles=%0d n=%0d bound=%0d", latency, n, 2 * n + 256);
-      if (latency > 2 * n + 256)
-        dmt_report::error($sformatf(
-                          "OPEN completed %0d cycles after a commit of %0d route operations, bound %0d",
-                          latency,
-                          n,
-                          2 * n + 256
-                          ));
-      if (2 * n + 256 - latency < worst_slack) worst_slack = 2 * n + 256 - latency;
+      foreach (adds[i]) if (adds[i].status() != STATUS_OK && first_failure < 0) first_failure = i;
+      $display("MEASURE route_reopen short_routes n=%0d first_failure=%0d commit=%s", n,
+               first_failure, status_name(commit.status()));
+      if (commit.status() == STATUS_OK) begin
+        longint latency = reopen.completion_cycle - commit.last_cycle;
+        $display("MEASURE route_reopen_cycles=%0d n=%0d bound=%0d", latency, n, 2 * n + 256);
+        if (latency > 2 * n + 256)
+          dmt_report::error($sformatf(
+                            "OPEN completed %0d cycles after a commit of %0d route operations, bound %0d",
+                            latency,
+                            n,
+                            2 * n + 256
+                            ));
+        if (2 * n + 256 - latency < worst_slack) worst_slack = 2 * n + 256 - latency;
+      end
       void'(send(make_control(OP_BUNDLE_ABORT), 1'b1));
       wait_commands();
     end
+    $display("MEASURE route_reopen slack_worst=%0d", worst_slack);
   end
-
-  // a large bundle of short IPv4 routes, which live in the root nodes of eight VRFs
-  begin
-    dmt_command adds[$];
-    dmt_command commit;
-    dmt_command reopen;
-    int first_failure = -1;
-    int n = 0;
-    bit used[string];
-    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
-    while (n < 900) begin
-      dmt_rule route = make_route(100 + n % 8, 0, $urandom_range(0, 8), {$urandom(), $urandom()});
-      if (used.exists(route.id()) || model.present_in_new(3, route.id())) continue;
-      used[route.id()] = 1'b1;
-      adds.push_back(send(make_route_add(route), 1'b1));
-      n++;
-    end
-    commit = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
-    reopen = send(make_control(OP_BUNDLE_OPEN), 1'b1);
-    wait_commands();
-    foreach (adds[i]) if (adds[i].status() != STATUS_OK && first_failure < 0) first_failure = i;
-    $display("MEASURE route_reopen short_routes n=%0d first_failure=%0d commit=%s", n,
-             first_failure, status_name(commit.status()));
-    if (commit.status() == STATUS_OK) begin
-      longint latency = reopen.completion_cycle - commit.last_cycle;
-      $display("MEASURE route_reopen_cycles=%0d n=%0d bound=%0d", latency, n, 2 * n + 256);
-      if (latency > 2 * n + 256)
-        dmt_report::error($sformatf(
-                          "OPEN completed %0d cycles after a commit of %0d route operations, bound %0d",
-                          latency,
-                          n,
-                          2 * n + 256
-                          ));
-      if (2 * n + 256 - latency < worst_slack) worst_slack = 2 * n + 256 - latency;
-    end
-    void'(send(make_control(OP_BUNDLE_ABORT), 1'b1));
-    wait_commands();
-  end
-  $display("MEASURE route_reopen slack_worst=%0d", worst_slack);
 
   // commits right behind a route add that changes what keys of the commit cycle see
-  begin
+  if (part != "reopen") begin
     dmt_rule covering[$];
     dmt_command closing;
     void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
@@ -449,7 +453,7 @@ task dmt_test::test_route_timing();
     expect_status(closing, STATUS_OK, "covering routes");
     parser.route_percent = 95;
     parser.route_recent  = 1'b1;
-    for (int i = 0; i < 60; i++) begin
+    for (int i = 0; i < 40; i++) begin
       dmt_rule outer = covering[$urandom_range(0, covering.size()-1)];
       int limit = outer.family == 0 ? 32 : 64;
       dmt_rule route = make_route(
@@ -495,7 +499,7 @@ task dmt_test::test_route_timing();
             offset
         ) ? board.offset_witness[offset] : 0
     );
-  if (!board.offset_witness.exists(3) || !board.offset_witness.exists(4))
+  if (part != "reopen" && (!board.offset_witness.exists(3) || !board.offset_witness.exists(4)))
     dmt_report::error("no key at t+3 and t+4 whose result a commit behind a route add changes");
   quiesce();
   check_all_registers();

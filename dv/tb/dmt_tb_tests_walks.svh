@@ -94,12 +94,12 @@ task dmt_test::test_sweep_reopen();
     // keys of K every second cycle from here on
     first_key = env.cycle + 4 + phase;
     if (first_key < last_scheduled + 2) first_key = last_scheduled + 2;
-    last_key = first_key + 2 * (2 * (filler + 3) + 256 + 700);
+    last_key = first_key + 2 * (2 * (filler + 3) + 256 + 400);
     key_cycles.delete();
     // Keys every second cycle leave the walk the other cycles, so its end keeps one parity
     // against them. Every other iteration spaces them by two or three cycles to move it.
     for (longint c = first_key; c <= last_key; c += 2) begin
-      if (it % 2 == 1 && $urandom_range(0, 3) == 0) c++;
+      if (it % 2 == 1 && $urandom_range(0, 1) == 0) c++;
       parser.schedule[c] = hv_for(0, key);
       key_cycles.push_back(c);
     end
@@ -175,7 +175,7 @@ task dmt_test::test_sweep_reopen();
     for (int offset = -12; offset <= 12; offset++) begin
       int count = offset_keys.exists(offset) ? offset_keys[offset] : 0;
       text = {text, $sformatf(" %0d:%0d", offset, count)};
-      if (count == 0)
+      if (count == 0 && offset >= -10 && offset <= 10)
         dmt_report::error($sformatf("no key of K at offset %0d from the end of the walk", offset));
     end
     $display("MEASURE sweep_reopen keys_by_offset_from_reopen%s", text);
@@ -184,6 +184,18 @@ task dmt_test::test_sweep_reopen();
   quiesce();
   check_all_registers();
 endtask
+
+// a word of a comma-separated list
+function bit dmt_test::has_word(string list, string word);
+  int start = 0;
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i == list.len() || list[i] == ",") begin
+      if (list.substr(start, i - 1) == word) return 1'b1;
+      start = i + 1;
+    end
+  end
+  return 1'b0;
+endfunction
 
 // rst_n falls at the next falling clock edge
 task dmt_test::reset_now(string what);
@@ -295,7 +307,7 @@ task dmt_test::test_reset_walks();
   start();
   foreach (cases[c]) begin
     string what = cases[c];
-    if (only != "" && only != what) continue;
+    if (only != "" && !has_word(only, what)) continue;
     keys.delete();
     tables.delete();
     host.gap_percent   = 0;

@@ -410,10 +410,41 @@ Route table
 ~~~~~~~~~~~
 
 The route table has 512 roots (256 VRFs by two families), 1,024 trie nodes at
-level 0 and 2,048 at each of levels 1 to 7, and 16,384 results. Each memory
-keeps one free block of every size in reserve for deletes. A route add that
-would take a reserved block fails with NO_RESOURCES, so a bundle whose only
-route operation is one delete never fails with NO_RESOURCES.
+level 0, 2,048 at each of levels 1 to 7, and 16,384 results. Each memory hands
+out blocks of 2^k nodes or results aligned to their size. The children of a
+node form one child array and the routes of a node one result array, each in
+the smallest block that holds it (1 to 256 nodes, 1 to 512 results). A level 0
+array is one node.
+
+A bundle never writes an array that the committed set uses. It copies the
+array into a new block, and the old block is freed by the sweep after the
+commit. Blocks that a bundle allocates are freed by its rollback. An array
+that a bundle has already copied is edited in place while it keeps its block
+size, and is otherwise copied again, and the outgrown block is also freed only
+when the bundle ends. A bundle therefore holds, besides the arrays of both
+sets, less garbage in each memory than the final size of the arrays it grew.
+
+Each memory of levels 1 to 7 and the result memory keeps a reserve of one
+block of every size at which the committed set holds an array. Level 0 keeps
+no reserve, because 512 roots and one copy of each fit its 1,024 nodes. An add
+never uses a reserve block. An add or a delete that creates the first array
+of a size must set that size's reserve block aside from the free blocks too,
+and otherwise fails with NO_RESOURCES. A delete places every array it changes
+in the smallest block that holds it. When that block, or the reserve block
+that its size would need, is not free, it places the array in the reserve
+block of the array's present size instead, and the sweep refills the reserve
+from the block the delete retired. A bundle whose only route operation is one
+ROUTE_DELETE of a present route therefore completes OK after any history. A
+bundle of several route operations may fail with NO_RESOURCES and then leaves
+nothing visible. The reserve takes at most 511 nodes of each level memory and
+1,023 results, and these count against the sizes above.
+
+``LPM_FREE_NODES(l)`` and ``LPM_FREE_RESULTS`` count the nodes and results in
+free blocks. Blocks of arrays in either set, blocks waiting for the sweep and
+reserve blocks are not free. The counts change when a route operation
+completes OK and while a sweep or rollback runs, and a failed route operation
+leaves them unchanged. After the rollback of a bundle they are back at their
+values before the bundle opened.
 
 Registers
 ---------

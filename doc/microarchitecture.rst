@@ -299,16 +299,79 @@ allocated since the last flip or discard (a private bit per block base, in
 flops). A level 0 block that is copied or removed sets the root's pending
 pointer and its dirty bit.
 
-Every memory has a buddy allocator (``dmt_buddy_alloc``) whose free state is
-one bit per node or result. A request takes the smallest free aligned block
-that holds it, and frees merge by themselves because a block of order m is
-free when all its leaves are. The largest block is 256 nodes for levels 1 to
-7, one node for level 0 and 512 results. The reserve is one free block of
-that largest size, which can be split to any size: an add fails with
-NO_RESOURCES when it would have to take the last one, and a delete may take
-it. All allocations of an operation run in parallel before anything is
-written. When one fails, the blocks the others took are freed in the next
-cycle, so the free state is exactly what it was, and no record is appended.
+Trie free space
+~~~~~~~~~~~~~~~
+
+Every memory has a buddy allocator (``dmt_buddy_alloc``) with parameters
+``LEAVES`` (1,024 for level 0, 2,048 for levels 1 to 7, 16,384 for results)
+and ``ORDER_MAX`` (0, 8 and 9). A block of order m holds 2^m leaves and its
+base is a multiple of 2^m. The free state is one bitmap per order, one bit per
+aligned block of that order that is free as a whole and whose buddy is not,
+kept as 64-bit words with a summary bit per word that is set when the word has
+a set bit. Bitmaps above 4,096 bits sit in one ``dmt_ram_sp`` per order.
+Nothing in the allocator grows with leaves times orders.
+
+An allocation takes the smallest order at or above the request that has a
+set summary bit, the first such word and the first set bit of that word, and
+splits the block down to the requested order, setting the upper half at every
+order it passes. A free reads, for its own order and every order above it,
+the word that holds the buddy of the block's ancestor at that order, merges
+up to the first order whose buddy is taken, and writes the changed words back.
+Words written by one free are forwarded to the next, so frees of buddies back
+to back merge. An allocation waits for every free in the pipeline, and a free
+is not presented while an allocation runs.
+
+==========================  =====  ====================================================
+signal                      dir    meaning
+==========================  =====  ====================================================
+alloc_update_ready          out    an allocation may be requested in this cycle: the
+                                   bitmaps are initialized, no allocation runs and no
+                                   free is in the pipeline
+update_alloc_request        in     one-cycle request, only while ready
+update_alloc_order          in     order asked for, 0 to ``ORDER_MAX``
+alloc_update_done           out    one-cycle pulse that ends the request, at most
+                                   ``LPM_ALLOC_CYCLES`` (12) cycles after it
+alloc_update_ok             out    with done: a block was taken
+alloc_update_base           out    with done and ok: the block's base
+alloc_update_free_ready     out    a free may be presented in this cycle; high at least
+                                   every second cycle while nothing else is requested
+update_alloc_free           in     free the block below, only while free ready and no
+                                   allocation runs
+update_alloc_free_base      in     base, aligned to the order
+update_alloc_free_order     in     order of the freed block
+alloc_update_free_count     out    leaves in free blocks; reflects an allocation from
+                                   its done pulse and a free from the cycle after it
+==========================  =====  ====================================================
+
+After reset every leaf is free, as blocks of ``ORDER_MAX``. Ready stays low
+until any bitmap held in a RAM has been cleared. Freeing a block that is not
+allocated, or one that overlaps a free block, is a caller error that the
+bound checker flags.
+
+Reserve and private blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The route sub-unit keeps, for each memory of levels 1 to 7 and the result
+memory, one reserve slot per order (a base and a state: none, held or taken)
+and a count per order of the arrays of the committed set. An add or delete
+that allocates an array of an order whose slot is empty allocates a second
+block of that order into the slot. A delete whose allocation fails, or whose
+second allocation fails, takes the held reserve block of the array's present
+order instead, and the slot becomes taken. The record marks that block as
+coming from the reserve. The sweep counts each record's allocated array in
+and its retired array out, and returns a retired block to a taken slot of its
+order instead of freeing it. The rollback returns a block that came from the
+reserve to its slot and frees the others. At the end of either walk every
+held slot whose order has no array in the committed set is freed, one per
+cycle, before the next operation starts.
+
+A private bit per block base, in flops, marks the blocks allocated or taken
+from the reserve since the last flip or discard. It is set when the operation
+completes OK and cleared at the end of each walk.
+
+All allocations of an operation run in parallel, one per memory, before
+anything is written. When one fails, the blocks the others took are freed, so
+the free state is exactly what it was, and no record is appended.
 
 Route records
 ~~~~~~~~~~~~~

@@ -113,13 +113,11 @@ another target is named.
    * - Route deletes need free trie memory, so a full level makes routes
        impossible to withdraw.
      - serious
-     - Each level memory and the result memory keep one free block of every
-       size in reserve for deletes, and adds that would take it fail with
-       NO_RESOURCES.
-     - ``lpm_churn`` (one reserved block per memory). The reserve covers one
-       block of the largest size only, so a delete can still fail after
-       bundles of deletes alone. This is listed in the README's known
-       issues.
+     - Each memory of levels 1 to 7 and the result memory keeps a reserve
+       block of every size at which the committed set holds an array. Adds
+       never take it, and a delete falls back to it only when the smaller
+       block it wants cannot be had.
+     - ``top_trie_level_full``, ``top_trie_history``.
    * - Abort does not say whether a layout change made in the bundle is
        undone, so rules meant for the old mask are matched under the new
        one.
@@ -136,3 +134,64 @@ another target is named.
        80%.
      - ``acl_s1`` capacity part and ``top_acl_capacity`` with 12, 2 and 2
        memories. The case of seven masks of 400 rules is not tested.
+
+Review of the trie free space
+-----------------------------
+
+The first allocator was too large and its delete reserve did not survive
+histories of deletes, so the free-space manager of the route table was
+redesigned and the new plan was reviewed again in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - A private block freed twice: operation 1 copies array O into private
+       block X, operation 2 outgrows X, takes Y and frees X at once, and an
+       abort then frees X again through the record of operation 1.
+     - serious
+     - An outgrown private block is never freed at once. Its own record
+       lists it as allocated and the record that replaced it as retired, so
+       the rollback and the sweep each free it exactly once. The interface
+       specification states the garbage this leaves in a bundle.
+     - ``top_trie_grow_abort``, the double-free assertion of the
+       allocator's bound checker.
+   * - Deletes that never shrink lose capacity: six VRFs fill and then
+       empty a 256-node level 1 array, and a seventh VRF fails at its 65th
+       /16 while the level is nearly empty.
+     - serious
+     - A delete copies each changed array into the smallest block that
+       holds it, and uses the reserve block of the present size only when
+       that block cannot be had.
+     - ``top_trie_shrink_regrow``.
+   * - A one-step free is too deep for 600 MHz, and a pipelined free
+       without forwarding misses merges of buddies freed back to back.
+     - serious
+     - One bitmap per order in 64-bit words, a free pipeline that reads one
+       word per order and merges, forwarding of recently written words,
+       and allocations interlocked behind frees.
+     - ``buddy_*`` unit rows (back-to-back buddy frees must merge),
+       ``make synth`` slack of the allocators, the route reopen measure.
+   * - A level 0 reserve breaks the two nodes per root: 512 live roots and
+       one reserved node leave 511 for a bundle that copies every root.
+     - serious
+     - Level 0 keeps no reserve.
+     - ``top_trie_all_roots``.
+   * - A reserve block set aside by an add is lost when a later operation
+       fails and the rollback does not know of it.
+     - minor
+     - At the end of every sweep and rollback, each reserve block of a size
+       at which the committed set holds no array is freed, so a block set
+       aside in a rolled-back bundle returns to the free bitmaps.
+     - ``top_trie_failed_first_order`` (free counts equal before and after).
+   * - The reserve's cost is not stated: a full IPv4 table makes the largest
+       size live at level 1, and with smaller sizes live the reserve is 511
+       of 2,048 nodes.
+     - minor
+     - The interface specification counts the reserve, up to 511 nodes per
+       level and 1,023 results, against the memory sizes.
+     - The interface specification, section "Route table".

@@ -8,5 +8,6 @@ rtl/checkers/dmt_csr_checker.sv
 rtl/checkers/dmt_em_checker.sv
 rtl/checkers/dmt_lpm_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
+rtl/checkers/dmt_buddy_checker.sv
 rtl/checkers/dmt_sequencer_checker.sv
 rtl/checkers/dmt_update_checker.sv

@@ -1,5 +1,3 @@
-// the free state of the result memory is 16,384 leaves wide
-/* verilator lint_off WIDTHCONCAT */
 module dmt_buddy_alloc
   import dmt_lpm_pkg::*;
 #(
@@ -10,64 +8,73 @@ module dmt_buddy_alloc
     input logic clk,
     input logic rst_n,
 
-    // allocation, one at a time
+    // allocation
+    output logic                       alloc_update_ready,
     input  logic                       update_alloc_request,
     input  lpm_order_t                 update_alloc_order,
-    input  logic                       update_alloc_reserve,
     output logic                       alloc_update_done,
     output logic                       alloc_update_ok,
     output logic       [ADDRESS_W-1:0] alloc_update_base,
 
-    // free, any cycle in which no allocation runs
-    input logic                       update_alloc_free,
-    input logic       [ADDRESS_W-1:0] update_alloc_free_base,
-    input lpm_order_t                 update_alloc_free_order,
-
-    // private marks of the blocks allocated in the open bundle
-    input  logic                 update_alloc_private_clear,
-    input  logic [ADDRESS_W-1:0] update_alloc_query_base,
-    output logic                 alloc_update_query_private,
+    // free
+    output logic                       alloc_update_free_ready,
+    input  logic                       update_alloc_free,
+    input  logic       [ADDRESS_W-1:0] update_alloc_free_base,
+    input  lpm_order_t                 update_alloc_free_order,
 
     output logic [LPM_FREE_COUNT_W-1:0] alloc_update_free_count
 );
 
   localparam int unsigned ORDERS = ORDER_MAX + 1;
-  localparam int unsigned GROUP_W = 64;
-  localparam int unsigned GROUPS = LEAVES / GROUP_W;
-  localparam int unsigned GROUP_INDEX_W = $clog2(GROUPS);
-  localparam int unsigned BIT_INDEX_W = $clog2(GROUP_W);
-  localparam int unsigned TOP_BLOCKS = LEAVES >> ORDER_MAX;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned BIT_INDEX_W = $clog2(WORD_W);
+  localparam int unsigned WORDS_MAX = (LEAVES + WORD_W - 1) / WORD_W;
+  localparam int unsigned WORD_ADDRESS_W = (WORDS_MAX > 1) ? $clog2(WORDS_MAX) : 1;
+
+  // same limit as the RAM wrapper, below which it builds flops
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  function automatic bit order_in_ram(int unsigned order);
+    return (LEAVES >> order) > FLOP_BITS_MAX;
+  endfunction
+
+  // orders 0 to RAM_ORDERS-1 sit in RAM
+  function automatic int unsigned ram_orders();
+    int unsigned count;
+    count = 0;
+    for (int unsigned m = 0; m < ORDERS; m++) begin
+      if (order_in_ram(m)) begin
+        count = m + 1;
+      end
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned RAM_ORDERS = ram_orders();
+  localparam bit HAS_RAM = RAM_ORDERS > 0;
+
+  // a RAM read takes two cycles, so frees spend two more cycles in the pipeline
+  localparam int unsigned FREE_STAGES = HAS_RAM ? 3 : 1;
 
   typedef enum logic [2:0] {
     ALLOC_IDLE,
-    ALLOC_SEARCH,
-    ALLOC_GROUP,
-    ALLOC_FIRST_GROUP,
-    ALLOC_PICK,
-    ALLOC_FIRST_BIT,
-    ALLOC_COMMIT,
-    ALLOC_FAIL
-  } state_e;
+    ALLOC_WAIT,
+    ALLOC_ORDER,
+    ALLOC_WORD,
+    ALLOC_READ,
+    ALLOC_READ_WAIT,
+    ALLOC_FIND,
+    ALLOC_COMMIT
+  } alloc_state_e;
 
-  function automatic logic [LEAVES-1:0] block_leaves(logic [ADDRESS_W-1:0] base, lpm_order_t order);
-    logic [LEAVES-1:0] leaves;
-    logic [ADDRESS_W-1:0] high_mask;
-    high_mask = {ADDRESS_W{1'b1}} << order;
-    for (int x = 0; x < LEAVES; x++) begin
-      leaves[x] = ((ADDRESS_W'(x) ^ base) & high_mask) == '0;
-    end
-    return leaves;
-  endfunction
-
-  // index of the lowest set bit, by a tree of two-way choices
-  function automatic logic [GROUP_INDEX_W-1:0] lowest_group(logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] any;
-    logic [GROUPS-1:0][GROUP_INDEX_W-1:0] index;
-    for (int i = 0; i < GROUPS; i++) begin
+  function automatic logic [WORD_ADDRESS_W-1:0] lowest_word(logic [WORDS_MAX-1:0] bits);
+    logic [WORDS_MAX-1:0] any;
+    logic [WORDS_MAX-1:0][WORD_ADDRESS_W-1:0] index;
+    for (int i = 0; i < WORDS_MAX; i++) begin
       any[i]   = bits[i];
-      index[i] = GROUP_INDEX_W'(i);
+      index[i] = WORD_ADDRESS_W'(i);
     end
-    for (int width = GROUPS; width > 1; width = width / 2) begin
+    for (int width = WORDS_MAX; width > 1; width = width >> 1) begin
       for (int i = 0; i < width / 2; i++) begin
         index[i] = any[2*i] ? index[2*i] : index[2*i+1];
         any[i]   = any[2*i] || any[2*i+1];
@@ -76,14 +83,14 @@ module dmt_buddy_alloc
     return index[0];
   endfunction
 
-  function automatic logic [BIT_INDEX_W-1:0] lowest_bit(logic [GROUP_W-1:0] bits);
-    logic [GROUP_W-1:0] any;
-    logic [GROUP_W-1:0][BIT_INDEX_W-1:0] index;
-    for (int i = 0; i < GROUP_W; i++) begin
+  function automatic logic [BIT_INDEX_W-1:0] lowest_bit(logic [WORD_W-1:0] bits);
+    logic [WORD_W-1:0] any;
+    logic [WORD_W-1:0][BIT_INDEX_W-1:0] index;
+    for (int i = 0; i < WORD_W; i++) begin
       any[i]   = bits[i];
       index[i] = BIT_INDEX_W'(i);
     end
-    for (int width = GROUP_W; width > 1; width = width / 2) begin
+    for (int width = WORD_W; width > 1; width = width >> 1) begin
       for (int i = 0; i < width / 2; i++) begin
         index[i] = any[2*i] ? index[2*i] : index[2*i+1];
         any[i]   = any[2*i] || any[2*i+1];
@@ -92,230 +99,287 @@ module dmt_buddy_alloc
     return index[0];
   endfunction
 
-  state_e                                        state_q;
-  lpm_order_t                                    order_q;
-  logic                                          reserve_q;
-  logic       [          LEAVES-1:0]             leaf_free_q;
-  logic       [          LEAVES-1:0]             private_q;
-  logic       [LPM_FREE_COUNT_W-1:0]             free_count_q;
+  // bitmaps
+  logic         [          ORDERS-1:0]                bitmap_ready;
+  logic         [          ORDERS-1:0]                bitmap_idle;
+  logic         [          ORDERS-1:0]                bitmap_read_request;
+  logic         [          ORDERS-1:0]                bitmap_write_request;
+  logic         [          ORDERS-1:0][   WORD_W-1:0] bitmap_read_data;
+  logic         [          ORDERS-1:0][WORDS_MAX-1:0] bitmap_summary;
+  logic                                               init_done;
 
-  // free-block tree over the leaves
-  logic       [          ORDERS-1:0][LEAVES-1:0] whole_free;
-  logic       [          ORDERS-1:0][LEAVES-1:0] largest_free;
-  logic       [          ORDERS-1:0]             order_available;
-  logic                                          top_spare;
-  logic       [          ORDERS-1:0]             pick_order;
-  logic       [          ORDERS-1:0]             pick_order_q;
-  logic                                          search_fail;
+  // free pipeline
+  logic         [     FREE_STAGES-1:0]                free_valid_q;
+  logic         [     FREE_STAGES-1:0][ADDRESS_W-1:0] free_base_q;
+  lpm_order_t   [     FREE_STAGES-1:0]                free_order_q;
+  logic                                               free_busy;
+  logic                                               free_ram_read;
+  logic                                               compute_valid;
+  logic         [       ADDRESS_W-1:0]                compute_base;
+  lpm_order_t                                         compute_order;
+  logic         [          ORDERS-1:0]                compute_buddy_free;
+  logic         [          ORDERS-1:0]                compute_write;
 
-  logic       [          LEAVES-1:0]             candidate;
-  logic       [          GROUPS-1:0]             group_any;
-  logic       [   GROUP_INDEX_W-1:0]             group_first;
-  logic       [          GROUPS-1:0]             group_any_q;
-  logic       [   GROUP_INDEX_W-1:0]             group_q;
-  logic       [         GROUP_W-1:0]             group_bits;
-  logic       [         GROUP_W-1:0]             group_bits_q;
-  logic       [     BIT_INDEX_W-1:0]             bit_first;
-  logic       [       ADDRESS_W-1:0]             base_q;
+  // allocation
+  alloc_state_e                                       alloc_state_q;
+  lpm_order_t                                         alloc_order_q;
+  lpm_order_t                                         alloc_pick_q;
+  logic         [  WORD_ADDRESS_W-1:0]                alloc_word_q;
+  logic         [       ADDRESS_W-1:0]                alloc_base_q;
+  logic         [          WORD_W-1:0]                alloc_taken_word_q;
+  logic                                               alloc_done_q;
+  logic                                               alloc_ok_q;
+  logic         [          ORDERS-1:0]                order_any;
+  logic                                               pick_found;
+  lpm_order_t                                         pick_order;
+  logic         [       WORDS_MAX-1:0]                pick_summary;
+  logic         [          WORD_W-1:0]                pick_word;
+  logic         [     BIT_INDEX_W-1:0]                pick_bit;
+  logic                                               alloc_find;
+  logic                                               alloc_commit;
 
-  logic                                          commit;
-  logic       [          LEAVES-1:0]             commit_leaves;
-  logic       [          LEAVES-1:0]             free_leaves;
+  logic         [LPM_FREE_COUNT_W-1:0]                free_count_q;
 
-  // whole_free[m][x]: the aligned block of order m that starts at leaf x is free;
-  // largest_free[m][x]: it is free and its buddy is not, so it cannot merge
-  always_comb begin
-    whole_free = '0;
-    whole_free[0] = leaf_free_q;
-    for (int m = 1; m < ORDERS; m++) begin
-      for (int x = 0; x < LEAVES; x += (1 << m)) begin
-        whole_free[m][x] = whole_free[m-1][x] && whole_free[m-1][x+(1<<(m-1))];
-      end
-    end
-  end
+  assign init_done = bitmap_ready == '1;
 
-  always_comb begin
-    largest_free = '0;
-    for (int m = 0; m < ORDERS; m++) begin
-      for (int x = 0; x < LEAVES; x += (1 << m)) begin
-        if (m == ORDERS - 1) begin
-          largest_free[m][x] = whole_free[m][x];
-        end else begin
-          largest_free[m][x] = whole_free[m][x] && !whole_free[m+1][x&~(1<<m)];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int m = 0; m < ORDERS; m++) begin
-      order_available[m] = largest_free[m] != '0;
-    end
-  end
-
-  // more than one free block of the largest size, by a tree of (any, two)
-  always_comb begin
-    logic [TOP_BLOCKS-1:0] any_free;
-    logic [TOP_BLOCKS-1:0] two_free;
-    for (int b = 0; b < TOP_BLOCKS; b++) begin
-      any_free[b] = whole_free[ORDERS-1][b<<ORDER_MAX];
-      two_free[b] = 1'b0;
-    end
-    for (int width = TOP_BLOCKS; width > 1; width = width / 2) begin
-      for (int b = 0; b < width / 2; b++) begin
-        two_free[b] = two_free[2*b] || two_free[2*b+1] || (any_free[2*b] && any_free[2*b+1]);
-        any_free[b] = any_free[2*b] || any_free[2*b+1];
-      end
-    end
-    top_spare = two_free[0];
-  end
-
-  // best fit: the smallest free block that holds the request
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    pick_order = '0;
-    for (int m = 0; m < ORDERS; m++) begin
-      if (!found && order_available[m] && m >= int'(order_q)) begin
-        pick_order[m] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    search_fail = !found || (pick_order[ORDERS-1] && !reserve_q && !top_spare);
-  end
-
-  // candidates of the chosen order in leaf space, then the first one
-  always_comb begin
-    candidate = '0;
-    for (int m = 0; m < ORDERS; m++) begin
-      candidate = candidate | ({LEAVES{pick_order_q[m]}} & largest_free[m]);
-    end
-  end
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      group_any[g] = candidate[g*GROUP_W+:GROUP_W] != '0;
-    end
-  end
-
-  assign group_first = lowest_group(group_any_q);
-  assign group_bits  = candidate[group_q*GROUP_W+:GROUP_W];
-  assign bit_first   = lowest_bit(group_bits_q);
-
-  // allocation steps
+  // free pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ALLOC_IDLE;
+      free_valid_q <= '0;
     end else begin
-      case (state_q)
+      free_valid_q <= FREE_STAGES'({free_valid_q, update_alloc_free});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_base_q[0]  <= update_alloc_free_base;
+    free_order_q[0] <= update_alloc_free_order;
+    for (int s = 1; s < FREE_STAGES; s++) begin
+      free_base_q[s]  <= free_base_q[s-1];
+      free_order_q[s] <= free_order_q[s-1];
+    end
+  end
+
+  assign compute_valid = free_valid_q[FREE_STAGES-1];
+  assign compute_base = free_base_q[FREE_STAGES-1];
+  assign compute_order = free_order_q[FREE_STAGES-1];
+  assign free_busy = free_valid_q != '0 || bitmap_idle != '1;
+
+  // RAM reads must be two cycles apart, so a free that reads a RAM blocks the next cycle
+  assign free_ram_read = HAS_RAM && free_valid_q[0] && int'(free_order_q[0]) < RAM_ORDERS;
+
+  // merge up to the first order whose buddy is taken
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    for (int m = 0; m < ORDERS; m++) begin
+      compute_write[m] = compute_valid && (m == int'(compute_order) || carry);
+      carry = compute_write[m] && compute_buddy_free[m];
+    end
+  end
+
+  // allocation steps
+  always_comb begin
+    for (int m = 0; m < ORDERS; m++) begin
+      order_any[m] = bitmap_summary[m] != '0;
+    end
+  end
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_order = '0;
+    for (int m = ORDERS - 1; m >= 0; m--) begin
+      if (order_any[m] && m >= int'(alloc_order_q)) begin
+        pick_found = 1'b1;
+        pick_order = lpm_order_t'(m);
+      end
+    end
+  end
+
+  always_comb begin
+    pick_summary = '0;
+    pick_word = '0;
+    for (int m = 0; m < ORDERS; m++) begin
+      if (alloc_pick_q == lpm_order_t'(m)) begin
+        pick_summary = bitmap_summary[m];
+        pick_word = bitmap_read_data[m];
+      end
+    end
+  end
+
+  assign pick_bit = lowest_bit(pick_word);
+  assign alloc_find = alloc_state_q == ALLOC_FIND;
+  assign alloc_commit = alloc_state_q == ALLOC_COMMIT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_state_q <= ALLOC_IDLE;
+      alloc_done_q  <= 1'b0;
+      alloc_ok_q    <= 1'b0;
+    end else begin
+      alloc_done_q <= 1'b0;
+      alloc_ok_q   <= 1'b0;
+      case (alloc_state_q)
         ALLOC_IDLE: begin
           if (update_alloc_request) begin
-            state_q <= ALLOC_SEARCH;
+            alloc_state_q <= update_alloc_free ? ALLOC_WAIT : ALLOC_ORDER;
           end
         end
-        ALLOC_SEARCH: state_q <= search_fail ? ALLOC_FAIL : ALLOC_GROUP;
-        ALLOC_GROUP: state_q <= ALLOC_FIRST_GROUP;
-        ALLOC_FIRST_GROUP: state_q <= ALLOC_PICK;
-        ALLOC_PICK: state_q <= ALLOC_FIRST_BIT;
-        ALLOC_FIRST_BIT: state_q <= ALLOC_COMMIT;
-        default: state_q <= ALLOC_IDLE;
+        ALLOC_WAIT: begin
+          if (!free_busy) begin
+            alloc_state_q <= ALLOC_ORDER;
+          end
+        end
+        ALLOC_ORDER: begin
+          if (pick_found) begin
+            alloc_state_q <= ALLOC_WORD;
+          end else begin
+            alloc_state_q <= ALLOC_IDLE;
+            alloc_done_q  <= 1'b1;
+          end
+        end
+        ALLOC_WORD: alloc_state_q <= HAS_RAM ? ALLOC_READ : ALLOC_FIND;
+        ALLOC_READ: alloc_state_q <= ALLOC_READ_WAIT;
+        ALLOC_READ_WAIT: alloc_state_q <= ALLOC_FIND;
+        ALLOC_FIND: alloc_state_q <= ALLOC_COMMIT;
+        default: begin
+          alloc_state_q <= ALLOC_IDLE;
+          alloc_done_q  <= 1'b1;
+          alloc_ok_q    <= 1'b1;
+        end
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == ALLOC_IDLE && update_alloc_request) begin
-      order_q   <= update_alloc_order;
-      reserve_q <= update_alloc_reserve;
+    if (alloc_state_q == ALLOC_IDLE) begin
+      alloc_order_q <= update_alloc_order;
+    end
+    if (alloc_state_q == ALLOC_ORDER) begin
+      alloc_pick_q <= pick_order;
+    end
+    if (alloc_state_q == ALLOC_WORD) begin
+      alloc_word_q <= lowest_word(pick_summary);
+    end
+    if (alloc_find) begin
+      alloc_base_q <= {alloc_word_q, pick_bit} << alloc_pick_q;
+      alloc_taken_word_q <= pick_word & ~(WORD_W'(1) << pick_bit);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state_q == ALLOC_SEARCH) begin
-      pick_order_q <= pick_order;
-    end
-  end
+  assign alloc_update_ready = init_done && alloc_state_q == ALLOC_IDLE && !free_busy;
+  assign alloc_update_done = alloc_done_q;
+  assign alloc_update_ok = alloc_ok_q;
+  assign alloc_update_base = alloc_base_q;
+  assign alloc_update_free_ready = init_done && alloc_state_q == ALLOC_IDLE && !free_ram_read;
 
-  always_ff @(posedge clk) begin
-    if (state_q == ALLOC_GROUP) begin
-      group_any_q <= group_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == ALLOC_FIRST_GROUP) begin
-      group_q <= group_first;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == ALLOC_PICK) begin
-      group_bits_q <= group_bits;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == ALLOC_FIRST_BIT) begin
-      base_q <= {group_q, bit_first};
-    end
-  end
-
-  assign commit = state_q == ALLOC_COMMIT;
-  assign alloc_update_done = commit || state_q == ALLOC_FAIL;
-  assign alloc_update_ok = commit;
-  assign alloc_update_base = base_q;
-
-  // free state: an allocation clears its leaves, a free sets them again
-  always_comb begin
-    commit_leaves = '0;
-    free_leaves   = '0;
-    if (commit) begin
-      commit_leaves = block_leaves(base_q, order_q);
-    end
-    if (update_alloc_free) begin
-      free_leaves = block_leaves(update_alloc_free_base, update_alloc_free_order);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leaf_free_q <= '1;
-    end else if (commit || update_alloc_free) begin
-      leaf_free_q <= (leaf_free_q & ~commit_leaves) | free_leaves;
-    end
-  end
-
+  // free count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= LPM_FREE_COUNT_W'(LEAVES);
-    end else if (commit || update_alloc_free) begin
+    end else if (alloc_commit || update_alloc_free) begin
       free_count_q <= free_count_q -
-          (commit ? LPM_FREE_COUNT_W'(1) << order_q : '0) +
+          (alloc_commit ? LPM_FREE_COUNT_W'(1) << alloc_order_q : '0) +
           (update_alloc_free ? LPM_FREE_COUNT_W'(1) << update_alloc_free_order : '0);
     end
   end
 
   assign alloc_update_free_count = free_count_q;
 
-  // private marks sit at the base leaf of each block
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      private_q <= '0;
-    end else if (update_alloc_private_clear) begin
-      private_q <= '0;
-    end else begin
-      if (commit) begin
-        private_q[base_q] <= 1'b1;
-      end
-      if (update_alloc_free) begin
-        private_q[update_alloc_free_base] <= 1'b0;
+  // one bitmap per order
+  for (genvar m = 0; m < ORDERS; m++) begin : g_order
+    localparam int unsigned BITS = LEAVES >> m;
+    localparam int unsigned WORDS = (BITS + WORD_W - 1) / WORD_W;
+    localparam int unsigned BANK_ADDRESS_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+    localparam bit IN_RAM = order_in_ram(m);
+
+    logic [     ADDRESS_W-1:0] free_index;
+    logic [BANK_ADDRESS_W-1:0] free_word_address;
+    logic [   BIT_INDEX_W-1:0] free_bit;
+    logic [     ADDRESS_W-1:0] split_index;
+    logic                      alloc_taken;
+    logic                      alloc_split;
+    logic [BANK_ADDRESS_W-1:0] alloc_address;
+    logic [BANK_ADDRESS_W-1:0] read_address;
+    logic [BANK_ADDRESS_W-1:0] write_address;
+    logic [        WORD_W-1:0] write_data;
+    logic [         WORDS-1:0] summary;
+    logic [     WORDS_MAX-1:0] padded_summary;
+
+    // the block at this order that holds the freed block
+    assign free_index = compute_base >> m;
+    assign free_word_address = BANK_ADDRESS_W'(free_index >> BIT_INDEX_W);
+    assign free_bit = BIT_INDEX_W'(free_index);
+    assign compute_buddy_free[m] = m < ORDER_MAX && bitmap_read_data[m][free_bit^BIT_INDEX_W'(1)];
+
+    assign alloc_address = alloc_word_q[BANK_ADDRESS_W-1:0];
+
+    // the upper half of a split at this order
+    assign split_index = (alloc_base_q >> m) | ADDRESS_W'(1);
+    assign alloc_taken = alloc_commit && alloc_pick_q == lpm_order_t'(m);
+    assign alloc_split = alloc_commit && lpm_order_t'(m) >= alloc_order_q &&
+        lpm_order_t'(m) < alloc_pick_q;
+
+    if (IN_RAM) begin : g_ram_read
+      logic [ADDRESS_W-1:0] issue_index;
+
+      assign issue_index = free_base_q[0] >> m;
+      assign bitmap_read_request[m] = (alloc_state_q == ALLOC_READ && alloc_pick_q == lpm_order_t'(m)) ||
+          (free_valid_q[0] && free_order_q[0] <= lpm_order_t'(m));
+      assign read_address = (alloc_state_q == ALLOC_READ) ?
+          alloc_address : BANK_ADDRESS_W'(issue_index >> BIT_INDEX_W);
+    end else begin : g_flop_read
+      assign bitmap_read_request[m] = 1'b0;
+      assign read_address = alloc_find ? alloc_address : free_word_address;
+    end
+
+    // write back
+    always_comb begin
+      bitmap_write_request[m] = 1'b0;
+      write_address = free_word_address;
+      write_data = bitmap_read_data[m];
+      if (alloc_taken) begin
+        bitmap_write_request[m] = 1'b1;
+        write_address = alloc_address;
+        write_data = alloc_taken_word_q;
+      end else if (alloc_split) begin
+        bitmap_write_request[m] = 1'b1;
+        write_address = BANK_ADDRESS_W'(split_index >> BIT_INDEX_W);
+        write_data = WORD_W'(1) << BIT_INDEX_W'(split_index);
+      end else if (compute_write[m]) begin
+        bitmap_write_request[m] = 1'b1;
+        if (compute_buddy_free[m]) begin
+          write_data[free_bit^BIT_INDEX_W'(1)] = 1'b0;
+        end else begin
+          write_data[free_bit] = 1'b1;
+        end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    alloc_update_query_private <= private_q[update_alloc_query_base];
+    dmt_buddy_bitmap #(
+        .BITS  (BITS),
+        .IN_RAM(IN_RAM),
+        .INIT  (m == ORDER_MAX)
+    ) u_bitmap (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .bitmap_ready (bitmap_ready[m]),
+        .bitmap_idle  (bitmap_idle[m]),
+        .read_request (bitmap_read_request[m]),
+        .read_address (read_address),
+        .read_data    (bitmap_read_data[m]),
+        .write_request(bitmap_write_request[m]),
+        .write_address(write_address),
+        .write_data   (write_data),
+        .summary      (summary)
+    );
+
+    always_comb begin
+      padded_summary = '0;
+      padded_summary[WORDS-1:0] = summary;
+    end
+
+    assign bitmap_summary[m] = padded_summary;
   end
 
 endmodule
-/* verilator lint_on WIDTHCONCAT */

@@ -4,11 +4,13 @@ rtl/dmt_ram_sp.sv
 rtl/dmt_slot_arbiter.sv
 rtl/dmt_lpm_level.sv
 rtl/dmt_lpm_engine.sv
+rtl/dmt_buddy_bitmap.sv
 rtl/dmt_buddy_alloc.sv
 rtl/dmt_lpm_cow.sv
 rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/checkers/dmt_lpm_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
+rtl/checkers/dmt_buddy_checker.sv
 -f dv/models.f
 dv/unit/lpm/tb_lpm.sv

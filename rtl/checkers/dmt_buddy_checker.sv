@@ -1,0 +1,200 @@
+module dmt_buddy_checker
+  import dmt_lpm_pkg::*;
+#(
+    parameter int unsigned LEAVES = 2048,
+    parameter int unsigned ORDER_MAX = 8,
+    parameter int unsigned RAM_ORDERS = 0,
+    parameter int unsigned ALLOC_CYCLES_MAX = 12,
+    localparam int unsigned ADDRESS_W = $clog2(LEAVES),
+    localparam int unsigned ORDERS = ORDER_MAX + 1,
+    localparam int unsigned WORD_W = 64,
+    localparam int unsigned BIT_INDEX_W = $clog2(WORD_W)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       alloc_update_ready,
+    input logic                       update_alloc_request,
+    input lpm_order_t                 update_alloc_order,
+    input logic                       alloc_update_done,
+    input logic                       alloc_update_ok,
+    input logic       [ADDRESS_W-1:0] alloc_update_base,
+
+    input logic                       alloc_update_free_ready,
+    input logic                       update_alloc_free,
+    input logic       [ADDRESS_W-1:0] update_alloc_free_base,
+    input lpm_order_t                 update_alloc_free_order,
+
+    input logic [LPM_FREE_COUNT_W-1:0] alloc_update_free_count,
+
+    // the free pipeline at its last stage, and the bitmap ports
+    input logic                                   compute_valid,
+    input logic       [ADDRESS_W-1:0]             compute_base,
+    input lpm_order_t                             compute_order,
+    input logic       [   ORDERS-1:0][WORD_W-1:0] bitmap_read_data,
+    input logic       [   ORDERS-1:0]             bitmap_read_request,
+    input logic       [   ORDERS-1:0]             bitmap_write_request
+);
+
+  logic                              pending_q;
+  lpm_order_t                        pending_order_q;
+  logic       [LPM_FREE_COUNT_W-1:0] count_q;
+  logic       [LPM_FREE_COUNT_W-1:0] expected_count;
+  logic                              alloc_taken;
+  logic                              own_block_set;
+
+  function automatic logic aligned(logic [ADDRESS_W-1:0] base, lpm_order_t order);
+    return (base & ~({ADDRESS_W{1'b1}} << order)) == '0;
+  endfunction
+
+  function automatic int unsigned block_size(lpm_order_t order);
+    return 1 << order;
+  endfunction
+
+  // requests in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (update_alloc_request) begin
+      pending_q <= 1'b1;
+    end else if (alloc_update_done) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_alloc_request) begin
+      pending_order_q <= update_alloc_order;
+    end
+  end
+
+  // free count, from the handshakes alone
+  assign alloc_taken = alloc_update_done && alloc_update_ok;
+  assign expected_count = count_q - (alloc_taken ? LPM_FREE_COUNT_W'(block_size(
+      pending_order_q
+  )) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= LPM_FREE_COUNT_W'(LEAVES);
+    end else begin
+      count_q <= expected_count +
+          (update_alloc_free ? LPM_FREE_COUNT_W'(block_size(update_alloc_free_order)) : '0);
+    end
+  end
+
+  // the freed block, or a block that holds it, is already free
+  always_comb begin
+    own_block_set = 1'b0;
+    for (int m = 0; m < ORDERS; m++) begin
+      if (m >= int'(compute_order)) begin
+        own_block_set |= bitmap_read_data[m][BIT_INDEX_W'(compute_base>>m)];
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  a_outputs_known :
+  assert property (!$isunknown({alloc_update_ready, alloc_update_done, alloc_update_free_ready}));
+
+  a_result_known :
+  assert property (alloc_update_done |-> !$isunknown({alloc_update_ok, alloc_update_base}));
+
+  a_count_known :
+  assert property (!$isunknown(alloc_update_free_count));
+
+  // caller
+  a_request_ready :
+  assert property (update_alloc_request |-> alloc_update_ready);
+
+  a_request_order :
+  assert property (update_alloc_request |-> int'(update_alloc_order) <= ORDER_MAX);
+
+  a_free_ready :
+  assert property (update_alloc_free |-> alloc_update_free_ready);
+
+  a_free_outside_alloc :
+  assert property (update_alloc_free |->
+      !update_alloc_request && (!pending_q || alloc_update_done));
+
+  a_free_aligned :
+  assert property (update_alloc_free |-> int'(update_alloc_free_order) <= ORDER_MAX && aligned(
+      update_alloc_free_base, update_alloc_free_order
+  ));
+
+  a_no_double_free :
+  assert property (compute_valid |-> !own_block_set);
+
+  // allocation
+  a_done_in_time :
+  assert property (update_alloc_request |-> ##[1:ALLOC_CYCLES_MAX] alloc_update_done);
+
+  a_done_once :
+  assert property (alloc_update_done |-> pending_q);
+
+  a_ok_with_done :
+  assert property (alloc_update_ok |-> alloc_update_done);
+
+  a_base_aligned :
+  assert property (alloc_taken |-> aligned(alloc_update_base, pending_order_q));
+
+  a_base_inside :
+  assert property (alloc_taken |-> int'(alloc_update_base) + block_size(pending_order_q) <= LEAVES);
+
+  a_free_count :
+  assert property (alloc_update_free_count == expected_count);
+
+  // a RAM bitmap takes a read and a write at most every second cycle
+  for (genvar m = 0; m < RAM_ORDERS; m++) begin : g_ram_order
+    a_read_spacing :
+    assert property (bitmap_read_request[m] |=> !bitmap_read_request[m]);
+
+    a_write_spacing :
+    assert property (bitmap_write_request[m] |=> !bitmap_write_request[m]);
+  end
+
+  c_alloc_fail :
+  cover property (alloc_update_done && !alloc_update_ok);
+
+  c_free_back_to_back :
+  cover property (update_alloc_free ##1 update_alloc_free);
+
+  c_ram_read_overlap :
+  cover property (bitmap_read_request != '0 && compute_valid);
+
+  c_free_merge :
+  cover property (compute_valid && $countones(bitmap_write_request) >= 3);
+
+endmodule
+
+bind dmt_buddy_alloc dmt_buddy_checker #(
+    .LEAVES    (LEAVES),
+    .ORDER_MAX (ORDER_MAX),
+    .RAM_ORDERS(RAM_ORDERS)
+) u_dmt_buddy_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .alloc_update_ready     (alloc_update_ready),
+    .update_alloc_request   (update_alloc_request),
+    .update_alloc_order     (update_alloc_order),
+    .alloc_update_done      (alloc_update_done),
+    .alloc_update_ok        (alloc_update_ok),
+    .alloc_update_base      (alloc_update_base),
+    .alloc_update_free_ready(alloc_update_free_ready),
+    .update_alloc_free      (update_alloc_free),
+    .update_alloc_free_base (update_alloc_free_base),
+    .update_alloc_free_order(update_alloc_free_order),
+    .alloc_update_free_count(alloc_update_free_count),
+    .compute_valid          (compute_valid),
+    .compute_base           (compute_base),
+    .compute_order          (compute_order),
+    .bitmap_read_data       (bitmap_read_data),
+    .bitmap_read_request    (bitmap_read_request),
+    .bitmap_write_request   (bitmap_write_request)
+);

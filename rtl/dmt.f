@@ -21,6 +21,7 @@ rtl/dmt_acl_router.sv
 rtl/dmt_acl_slot_check.sv
 rtl/dmt_acl_update.sv
 rtl/dmt_buddy_bitmap.sv
+rtl/dmt_buddy_pair.sv
 rtl/dmt_buddy_alloc.sv
 rtl/dmt_lpm_cow.sv
 rtl/dmt_lpm_plan.sv

@@ -53,6 +53,24 @@ module dmt_buddy_alloc
   localparam int unsigned RAM_ORDERS = ram_orders();
   localparam bit HAS_RAM = RAM_ORDERS > 0;
 
+  // Orders in flops are stored in pairs from the first of them up, which
+  // saves a third of their registers. The upper order of a pair has 32
+  // blocks to a word, so that a word of each order covers the same leaves.
+  function automatic bit pair_lower(int order);
+    return order >= int'(RAM_ORDERS) && (order - int'(RAM_ORDERS)) % 2 == 0 &&
+        order < int'(ORDER_MAX);
+  endfunction
+
+  function automatic bit pair_upper(int order);
+    return order > int'(RAM_ORDERS) && (order - int'(RAM_ORDERS)) % 2 == 1;
+  endfunction
+
+  localparam int unsigned UPPER_SHIFT = BIT_INDEX_W - 1;
+
+  function automatic int unsigned word_shift(int order);
+    return pair_upper(order) ? UPPER_SHIFT : BIT_INDEX_W;
+  endfunction
+
   // a RAM read takes two cycles, so frees spend two more cycles in the pipeline
   localparam int unsigned FREE_STAGES = HAS_RAM ? 3 : 1;
 
@@ -135,6 +153,7 @@ module dmt_buddy_alloc
   logic         [       WORDS_MAX-1:0]                pick_summary;
   logic         [          WORD_W-1:0]                pick_word;
   logic         [     BIT_INDEX_W-1:0]                pick_bit;
+  logic         [       ADDRESS_W-1:0]                pick_base;
   logic                                               alloc_find;
   logic                                               alloc_commit;
 
@@ -208,7 +227,16 @@ module dmt_buddy_alloc
   end
 
   assign pick_bit = lowest_bit(pick_word);
-  assign alloc_find = alloc_state_q == ALLOC_FIND;
+
+  always_comb begin
+    pick_base = '0;
+    for (int m = 0; m < ORDERS; m++) begin
+      if (alloc_pick_q == lpm_order_t'(m)) begin
+        pick_base = ((ADDRESS_W'(alloc_word_q) << word_shift(m)) | ADDRESS_W'(pick_bit)) << m;
+      end
+    end
+  end
+  assign alloc_find   = alloc_state_q == ALLOC_FIND;
   assign alloc_commit = alloc_state_q == ALLOC_COMMIT;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -262,7 +290,7 @@ module dmt_buddy_alloc
       alloc_word_q <= lowest_word(pick_summary);
     end
     if (alloc_find) begin
-      alloc_base_q <= {alloc_word_q, pick_bit} << alloc_pick_q;
+      alloc_base_q <= pick_base;
       alloc_taken_word_q <= pick_word & ~(WORD_W'(1) << pick_bit);
     end
   end
@@ -289,7 +317,8 @@ module dmt_buddy_alloc
   // one bitmap per order
   for (genvar m = 0; m < ORDERS; m++) begin : g_order
     localparam int unsigned BITS = LEAVES >> m;
-    localparam int unsigned WORDS = (BITS + WORD_W - 1) / WORD_W;
+    localparam int unsigned SHIFT = word_shift(m);
+    localparam int unsigned WORDS = ((BITS - 1) >> SHIFT) + 1;
     localparam int unsigned BANK_ADDRESS_W = (WORDS > 1) ? $clog2(WORDS) : 1;
     localparam bit IN_RAM = order_in_ram(m);
 
@@ -297,25 +326,25 @@ module dmt_buddy_alloc
     logic [BANK_ADDRESS_W-1:0] free_word_address;
     logic [   BIT_INDEX_W-1:0] free_bit;
     logic [     ADDRESS_W-1:0] split_index;
+    logic [BANK_ADDRESS_W-1:0] split_word_address;
     logic                      alloc_taken;
     logic                      alloc_split;
     logic [BANK_ADDRESS_W-1:0] alloc_address;
     logic [BANK_ADDRESS_W-1:0] read_address;
     logic [BANK_ADDRESS_W-1:0] write_address;
     logic [        WORD_W-1:0] write_data;
-    logic [         WORDS-1:0] summary;
-    logic [     WORDS_MAX-1:0] padded_summary;
 
     // the block at this order that holds the freed block
     assign free_index = compute_base >> m;
-    assign free_word_address = BANK_ADDRESS_W'(free_index >> BIT_INDEX_W);
-    assign free_bit = BIT_INDEX_W'(free_index);
+    assign free_word_address = BANK_ADDRESS_W'(free_index >> SHIFT);
+    assign free_bit = BIT_INDEX_W'(free_index) & BIT_INDEX_W'((1 << SHIFT) - 1);
     assign compute_buddy_free[m] = m < ORDER_MAX && bitmap_read_data[m][free_bit^BIT_INDEX_W'(1)];
 
     assign alloc_address = alloc_word_q[BANK_ADDRESS_W-1:0];
 
     // the upper half of a split at this order
     assign split_index = (alloc_base_q >> m) | ADDRESS_W'(1);
+    assign split_word_address = BANK_ADDRESS_W'(split_index >> SHIFT);
     assign alloc_taken = alloc_commit && alloc_pick_q == lpm_order_t'(m);
     assign alloc_split = alloc_commit && lpm_order_t'(m) >= alloc_order_q &&
         lpm_order_t'(m) < alloc_pick_q;
@@ -327,13 +356,16 @@ module dmt_buddy_alloc
       assign bitmap_read_request[m] = (alloc_state_q == ALLOC_READ && alloc_pick_q == lpm_order_t'(m)) ||
           (free_valid_q[0] && free_order_q[0] <= lpm_order_t'(m));
       assign read_address = (alloc_state_q == ALLOC_READ) ?
-          alloc_address : BANK_ADDRESS_W'(issue_index >> BIT_INDEX_W);
+          alloc_address : BANK_ADDRESS_W'(issue_index >> SHIFT);
     end else begin : g_flop_read
+      // flops are read in the cycle that uses the word
       assign bitmap_read_request[m] = 1'b0;
-      assign read_address = alloc_find ? alloc_address : free_word_address;
+      assign read_address = alloc_find ? alloc_address :
+          alloc_commit ? split_word_address : free_word_address;
     end
 
-    // write back
+    // Write back. Only the changed bit differs from the word read. A split
+    // in a RAM has not read its word, which is known to be empty.
     always_comb begin
       bitmap_write_request[m] = 1'b0;
       write_address = free_word_address;
@@ -344,8 +376,8 @@ module dmt_buddy_alloc
         write_data = alloc_taken_word_q;
       end else if (alloc_split) begin
         bitmap_write_request[m] = 1'b1;
-        write_address = BANK_ADDRESS_W'(split_index >> BIT_INDEX_W);
-        write_data = WORD_W'(1) << BIT_INDEX_W'(split_index);
+        write_address = split_word_address;
+        write_data = (IN_RAM ? '0 : bitmap_read_data[m]) | (WORD_W'(1) << SHIFT'(split_index));
       end else if (compute_write[m]) begin
         bitmap_write_request[m] = 1'b1;
         if (compute_buddy_free[m]) begin
@@ -356,30 +388,81 @@ module dmt_buddy_alloc
       end
     end
 
-    dmt_buddy_bitmap #(
-        .BITS  (BITS),
-        .IN_RAM(IN_RAM),
-        .INIT  (m == ORDER_MAX)
-    ) u_bitmap (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .bitmap_ready (bitmap_ready[m]),
-        .bitmap_idle  (bitmap_idle[m]),
-        .read_request (bitmap_read_request[m]),
-        .read_address (read_address),
-        .read_data    (bitmap_read_data[m]),
-        .write_request(bitmap_write_request[m]),
-        .write_address(write_address),
-        .write_data   (write_data),
-        .summary      (summary)
-    );
+    if (pair_lower(m)) begin : g_pair
+      logic [BANK_ADDRESS_W-1:0] pair_write_address;
+      logic [         WORDS-1:0] lower_summary;
+      logic [         WORDS-1:0] upper_summary;
+      logic [     WORDS_MAX-1:0] padded_lower_summary;
+      logic [     WORDS_MAX-1:0] padded_upper_summary;
 
-    always_comb begin
-      padded_summary = '0;
-      padded_summary[WORDS-1:0] = summary;
+      assign pair_write_address = bitmap_write_request[m+1] ?
+          g_order[m+1].write_address : write_address;
+
+      dmt_buddy_pair #(
+          .LOWER_BITS(BITS),
+          .UPPER_INIT(m + 1 == ORDER_MAX)
+      ) u_pair (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .read_address       (read_address),
+          .read_lower         (bitmap_read_data[m]),
+          .read_upper         (bitmap_read_data[m+1]),
+          .write_address      (pair_write_address),
+          .write_lower_request(bitmap_write_request[m]),
+          .write_lower        (write_data),
+          .write_upper_request(bitmap_write_request[m+1]),
+          .write_upper        (g_order[m+1].write_data),
+          .lower_summary      (lower_summary),
+          .upper_summary      (upper_summary)
+      );
+
+      always_comb begin
+        padded_lower_summary = '0;
+        padded_upper_summary = '0;
+        padded_lower_summary[WORDS-1:0] = lower_summary;
+        padded_upper_summary[WORDS-1:0] = upper_summary;
+      end
+
+      assign bitmap_summary[m]   = padded_lower_summary;
+      assign bitmap_summary[m+1] = padded_upper_summary;
+      assign bitmap_ready[m+1:m] = '1;
+      assign bitmap_idle[m+1:m]  = '1;
+
+    end else if (pair_upper(m)) begin : g_pair_upper
+      // the row address is the same for both orders of a pair, and the lower one drives it
+      logic [BANK_ADDRESS_W-1:0] unused_read_address;
+
+      assign unused_read_address = read_address;
+
+    end else begin : g_single
+      logic [    WORDS-1:0] summary;
+      logic [WORDS_MAX-1:0] padded_summary;
+
+      dmt_buddy_bitmap #(
+          .BITS  (BITS),
+          .IN_RAM(IN_RAM),
+          .INIT  (m == ORDER_MAX)
+      ) u_bitmap (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .bitmap_ready (bitmap_ready[m]),
+          .bitmap_idle  (bitmap_idle[m]),
+          .read_request (bitmap_read_request[m]),
+          .read_address (read_address),
+          .read_data    (bitmap_read_data[m]),
+          .write_request(bitmap_write_request[m]),
+          .write_address(write_address),
+          .write_data   (write_data),
+          .summary      (summary)
+      );
+
+      always_comb begin
+        padded_summary = '0;
+        padded_summary[WORDS-1:0] = summary;
+      end
+
+      assign bitmap_summary[m] = padded_summary;
     end
-
-    assign bitmap_summary[m] = padded_summary;
   end
 
 endmodule

@@ -51,6 +51,11 @@ module dmt_buddy_checker
     return 1 << order;
   endfunction
 
+  // the upper order of a pair of flop orders has 32 blocks to a word
+  function automatic int unsigned word_blocks(int order);
+    return (order > int'(RAM_ORDERS) && (order - int'(RAM_ORDERS)) % 2 == 1) ? WORD_W / 2 : WORD_W;
+  endfunction
+
   // requests in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,7 +93,8 @@ module dmt_buddy_checker
     own_block_set = 1'b0;
     for (int m = 0; m < ORDERS; m++) begin
       if (m >= int'(compute_order)) begin
-        own_block_set |= bitmap_read_data[m][BIT_INDEX_W'(compute_base>>m)];
+        own_block_set |=
+            bitmap_read_data[m][BIT_INDEX_W'((int'(compute_base)>>m)&(word_blocks(m)-1))];
       end
     end
   end

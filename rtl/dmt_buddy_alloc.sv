@@ -135,6 +135,7 @@ module dmt_buddy_alloc
   logic                                               compute_valid;
   logic         [       ADDRESS_W-1:0]                compute_base;
   lpm_order_t                                         compute_order;
+  logic         [       ADDRESS_W-1:0]                operation_base;
   logic         [          ORDERS-1:0]                compute_buddy_free;
   logic         [          ORDERS-1:0]                compute_write;
 
@@ -144,7 +145,6 @@ module dmt_buddy_alloc
   lpm_order_t                                         alloc_pick_q;
   logic         [  WORD_ADDRESS_W-1:0]                alloc_word_q;
   logic         [       ADDRESS_W-1:0]                alloc_base_q;
-  logic         [          WORD_W-1:0]                alloc_taken_word_q;
   logic                                               alloc_done_q;
   logic                                               alloc_ok_q;
   logic         [          ORDERS-1:0]                order_any;
@@ -182,6 +182,7 @@ module dmt_buddy_alloc
   assign compute_valid = free_valid_q[FREE_STAGES-1];
   assign compute_base = free_base_q[FREE_STAGES-1];
   assign compute_order = free_order_q[FREE_STAGES-1];
+  assign operation_base = alloc_commit ? alloc_base_q : compute_base;
   assign free_busy = free_valid_q != '0 || bitmap_idle != '1;
 
   // RAM reads must be two cycles apart, so a free that reads a RAM blocks the next cycle
@@ -291,7 +292,6 @@ module dmt_buddy_alloc
     end
     if (alloc_find) begin
       alloc_base_q <= pick_base;
-      alloc_taken_word_q <= pick_word & ~(WORD_W'(1) << pick_bit);
     end
   end
 
@@ -322,11 +322,10 @@ module dmt_buddy_alloc
     localparam int unsigned BANK_ADDRESS_W = (WORDS > 1) ? $clog2(WORDS) : 1;
     localparam bit IN_RAM = order_in_ram(m);
 
-    logic [     ADDRESS_W-1:0] free_index;
-    logic [BANK_ADDRESS_W-1:0] free_word_address;
-    logic [   BIT_INDEX_W-1:0] free_bit;
-    logic [     ADDRESS_W-1:0] split_index;
-    logic [BANK_ADDRESS_W-1:0] split_word_address;
+    logic [     ADDRESS_W-1:0] index;
+    logic [BANK_ADDRESS_W-1:0] word_address;
+    logic [   BIT_INDEX_W-1:0] position;
+    logic [   BIT_INDEX_W-1:0] changed;
     logic                      alloc_taken;
     logic                      alloc_split;
     logic [BANK_ADDRESS_W-1:0] alloc_address;
@@ -334,17 +333,13 @@ module dmt_buddy_alloc
     logic [BANK_ADDRESS_W-1:0] write_address;
     logic [        WORD_W-1:0] write_data;
 
-    // the block at this order that holds the freed block
-    assign free_index = compute_base >> m;
-    assign free_word_address = BANK_ADDRESS_W'(free_index >> SHIFT);
-    assign free_bit = BIT_INDEX_W'(free_index) & BIT_INDEX_W'((1 << SHIFT) - 1);
-    assign compute_buddy_free[m] = m < ORDER_MAX && bitmap_read_data[m][free_bit^BIT_INDEX_W'(1)];
+    // the block at this order that holds the freed or allocated block
+    assign index = operation_base >> m;
+    assign word_address = BANK_ADDRESS_W'(index >> SHIFT);
+    assign position = BIT_INDEX_W'(index) & BIT_INDEX_W'((1 << SHIFT) - 1);
+    assign compute_buddy_free[m] = m < ORDER_MAX && bitmap_read_data[m][position^BIT_INDEX_W'(1)];
 
     assign alloc_address = alloc_word_q[BANK_ADDRESS_W-1:0];
-
-    // the upper half of a split at this order
-    assign split_index = (alloc_base_q >> m) | ADDRESS_W'(1);
-    assign split_word_address = BANK_ADDRESS_W'(split_index >> SHIFT);
     assign alloc_taken = alloc_commit && alloc_pick_q == lpm_order_t'(m);
     assign alloc_split = alloc_commit && lpm_order_t'(m) >= alloc_order_q &&
         lpm_order_t'(m) < alloc_pick_q;
@@ -360,32 +355,20 @@ module dmt_buddy_alloc
     end else begin : g_flop_read
       // flops are read in the cycle that uses the word
       assign bitmap_read_request[m] = 1'b0;
-      assign read_address = alloc_find ? alloc_address :
-          alloc_commit ? split_word_address : free_word_address;
+      assign read_address = alloc_find ? alloc_address : word_address;
     end
 
-    // Write back. Only the changed bit differs from the word read. A split
-    // in a RAM has not read its word, which is known to be empty.
+    // Write back one changed bit: the taken block, the upper half of a split,
+    // the merged buddy or the freed block. A split in a RAM has not read its
+    // word, which is known to be empty.
+    assign changed = position ^ BIT_INDEX_W'(alloc_split ||
+        (compute_write[m] && compute_buddy_free[m]));
+    assign bitmap_write_request[m] = alloc_taken || alloc_split || compute_write[m];
+    assign write_address = word_address;
+
     always_comb begin
-      bitmap_write_request[m] = 1'b0;
-      write_address = free_word_address;
-      write_data = bitmap_read_data[m];
-      if (alloc_taken) begin
-        bitmap_write_request[m] = 1'b1;
-        write_address = alloc_address;
-        write_data = alloc_taken_word_q;
-      end else if (alloc_split) begin
-        bitmap_write_request[m] = 1'b1;
-        write_address = split_word_address;
-        write_data = (IN_RAM ? '0 : bitmap_read_data[m]) | (WORD_W'(1) << SHIFT'(split_index));
-      end else if (compute_write[m]) begin
-        bitmap_write_request[m] = 1'b1;
-        if (compute_buddy_free[m]) begin
-          write_data[free_bit^BIT_INDEX_W'(1)] = 1'b0;
-        end else begin
-          write_data[free_bit] = 1'b1;
-        end
-      end
+      write_data = (IN_RAM && alloc_split) ? '0 : bitmap_read_data[m];
+      write_data[changed] = alloc_split || (compute_write[m] && !compute_buddy_free[m]);
     end
 
     if (pair_lower(m)) begin : g_pair

@@ -94,8 +94,7 @@ module dmt_buddy_bitmap #(
     logic                      last_valid_q;
     logic [WORD_ADDRESS_W-1:0] last_address_q;
     logic [        WORD_W-1:0] last_data_q;
-    logic [WORD_ADDRESS_W-1:0] read_address_s1_q;
-    logic [WORD_ADDRESS_W-1:0] read_address_s2_q;
+    logic [WORD_ADDRESS_W-1:0] read_address_q;
 
     logic                      ram_request;
     logic                      ram_write;
@@ -166,8 +165,9 @@ module dmt_buddy_bitmap #(
     end
 
     always_ff @(posedge clk) begin
-      read_address_s1_q <= read_address;
-      read_address_s2_q <= read_address_s1_q;
+      if (read_request) begin
+        read_address_q <= read_address;
+      end
     end
 
     dmt_ram_sp #(
@@ -185,8 +185,9 @@ module dmt_buddy_bitmap #(
     );
 
     // A read sees every write issued before it. The only later write it can
-    // miss is the last one, so that word is taken from the hold register.
-    assign read_data = (last_valid_q && last_address_q == read_address_s2_q) ?
+    // miss is the last one, so that word is taken from the hold register. The
+    // data stays until the next read and follows later writes to its word.
+    assign read_data = (last_valid_q && last_address_q == read_address_q) ?
         last_data_q : ram_read_data;
     assign bitmap_ready = !clear_q;
     assign bitmap_idle = !pending_q;

@@ -185,8 +185,8 @@ module dmt_buddy_alloc
   assign operation_base = alloc_commit ? alloc_base_q : compute_base;
   assign free_busy = free_valid_q != '0 || bitmap_idle != '1;
 
-  // RAM reads must be two cycles apart, so a free that reads a RAM blocks the next cycle
-  assign free_ram_read = HAS_RAM && free_valid_q[0] && int'(free_order_q[0]) < RAM_ORDERS;
+  // RAM reads must be two cycles apart, so no free is taken while one is issued
+  assign free_ram_read = bitmap_read_request != '0;
 
   // merge up to the first order whose buddy is taken
   always_comb begin

@@ -307,19 +307,46 @@ Every memory has a buddy allocator (``dmt_buddy_alloc``) with parameters
 and ``ORDER_MAX`` (0, 8 and 9). A block of order m holds 2^m leaves and its
 base is a multiple of 2^m. The free state is one bitmap per order, one bit per
 aligned block of that order that is free as a whole and whose buddy is not,
-kept as 64-bit words with a summary bit per word that is set when the word has
-a set bit. Bitmaps above 4,096 bits sit in one ``dmt_ram_sp`` per order.
-Nothing in the allocator grows with leaves times orders.
+kept as words with a summary bit per word that is set when the word has a set
+bit. Nothing in the allocator grows with leaves times orders.
+
+Bitmaps above 4,096 bits (orders 0 and 1 of the result allocator) sit in one
+``dmt_ram_sp`` per order, with 64 blocks to a word. The other orders are held
+in flops in pairs, from the lowest of them up, and an order left over is held
+alone. A pair stores a two-bit code for each block of its upper order: no part
+free, lower half free, upper half free, or the whole block free. Both halves
+are never free at once, because they would have merged, so a pair needs two
+registers per upper block where two bitmaps need three. A word of the lower
+order holds 64 blocks and a word of the upper order 32, so that the two words
+of a row cover the same leaves and are read and written as one row.
 
 An allocation takes the smallest order at or above the request that has a
 set summary bit, the first such word and the first set bit of that word, and
 splits the block down to the requested order, setting the upper half at every
-order it passes. A free reads, for its own order and every order above it,
-the word that holds the buddy of the block's ancestor at that order, merges
-up to the first order whose buddy is taken, and writes the changed words back.
-Words written by one free are forwarded to the next, so frees of buddies back
-to back merge. An allocation waits for every free in the pipeline, and a free
-is not presented while an allocation runs.
+order it passes. Those orders have no set bit, so a split in a RAM writes its
+word without reading it. The steps are one cycle each: order, word, read (two
+cycles more where a RAM holds the bitmaps), first bit, and write back. The
+done pulse follows 5 cycles after the request in an allocator without RAM and
+7 cycles after it in the result allocator, and 2 cycles after it when no
+block is large enough.
+
+A free reads, for its own order and every order above it, the word that holds
+the buddy of the block's ancestor at that order, merges up to the first order
+whose buddy is taken, and writes the changed words back. Every allocation and
+every free changes exactly one bit of each word it writes. Flop bitmaps are
+read in the cycle that writes them back, one cycle after the free, so the
+next free sees the result and frees of buddies back to back merge. In the
+result allocator a free issues its RAM reads in the cycle after it and writes
+back two cycles later. Each RAM bitmap holds its last write and forwards it to
+a read of the same word, which covers the one write that a read can miss. A
+write that meets a read is issued in the next cycle.
+
+Free ready is high in every cycle in which no allocation runs, except in the
+result allocator in the cycle in which a RAM read is issued, so frees of
+orders 0 and 1 are taken every second cycle. A single-port RAM takes a read
+or a write in a cycle, and this spacing leaves a free cycle for every write.
+An allocation waits for every free in the pipeline and for the last RAM write,
+and a free is not presented while an allocation runs.
 
 ==========================  =====  ====================================================
 signal                      dir    meaning
@@ -343,10 +370,11 @@ alloc_update_free_count     out    leaves in free blocks; reflects an allocation
                                    its done pulse and a free from the cycle after it
 ==========================  =====  ====================================================
 
-After reset every leaf is free, as blocks of ``ORDER_MAX``. Ready stays low
-until any bitmap held in a RAM has been cleared. Freeing a block that is not
-allocated, or one that overlaps a free block, is a caller error that the
-bound checker flags.
+After reset every leaf is free, as blocks of ``ORDER_MAX``. Flop bitmaps take
+this state from the reset. The RAM bitmaps are cleared one word per cycle, so
+ready and free ready of the result allocator rise 256 cycles after reset.
+Freeing a block that is not allocated is a caller error. The bound checker
+flags a free that finds the block, or a block that holds it, already free.
 
 Reserve and private blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

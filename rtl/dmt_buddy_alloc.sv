@@ -237,6 +237,7 @@ module dmt_buddy_alloc
       end
     end
   end
+
   assign alloc_find   = alloc_state_q == ALLOC_FIND;
   assign alloc_commit = alloc_state_q == ALLOC_COMMIT;
 

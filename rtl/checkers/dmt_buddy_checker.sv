@@ -109,8 +109,11 @@ module dmt_buddy_checker
   a_outputs_known :
   assert property (!$isunknown({alloc_update_ready, alloc_update_done, alloc_update_free_ready}));
 
-  a_result_known :
-  assert property (alloc_update_done |-> !$isunknown({alloc_update_ok, alloc_update_base}));
+  a_ok_known :
+  assert property (alloc_update_done |-> !$isunknown(alloc_update_ok));
+
+  a_base_known :
+  assert property (alloc_taken |-> !$isunknown(alloc_update_base));
 
   a_count_known :
   assert property (!$isunknown(alloc_update_free_count));

@@ -334,12 +334,13 @@ A free reads, for its own order and every order above it, the word that holds
 the buddy of the block's ancestor at that order, merges up to the first order
 whose buddy is taken, and writes the changed words back. Every allocation and
 every free changes exactly one bit of each word it writes. Flop bitmaps are
-read in the cycle that writes them back, one cycle after the free, so the
-next free sees the result and frees of buddies back to back merge. In the
-result allocator a free issues its RAM reads in the cycle after it and writes
-back two cycles later. Each RAM bitmap holds its last write and forwards it to
-a read of the same word, which covers the one write that a read can miss. A
-write that meets a read is issued in the next cycle.
+read in the cycle in which the changed words are written back, one cycle after
+the free, or three cycles after it in the result allocator. The next free
+therefore sees the result, and frees of buddies back to back merge. In the
+result allocator a free issues its RAM reads in the cycle after it, and the
+words come back two cycles later. Each RAM bitmap holds its last write and
+forwards it to a read of the same word, which covers the one write that a read
+can miss. A write that meets a read is issued in the next cycle.
 
 Free ready is high in every cycle in which no allocation runs, except in the
 result allocator in the cycle in which a RAM read is issued, so frees of

@@ -22,6 +22,9 @@ rtl/dmt_acl_slot_check.sv
 rtl/dmt_acl_update.sv
 rtl/dmt_buddy_alloc.sv
 rtl/dmt_lpm_cow.sv
+rtl/dmt_lpm_walk.sv
+rtl/dmt_lpm_space.sv
+rtl/dmt_lpm_copy.sv
 rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/dmt_upd_command.sv

@@ -29,6 +29,9 @@ package dmt_lpm_pkg;
   localparam int unsigned LPM_COUNT_W = LPM_STRIDE + 2;
   localparam int unsigned LPM_FREE_COUNT_W = 16;
   localparam int unsigned LPM_ROUTE_COUNT_W = 16;
+  localparam int unsigned LPM_MEMORIES = LPM_LEVELS + 1;
+  localparam int unsigned LPM_RESULT_MEMORY = LPM_LEVELS;
+  localparam int unsigned LPM_ALLOC_CYCLES = 12;
 
   typedef logic [LPM_NODE_ADDRESS_W-1:0] lpm_node_address_t;
   typedef logic [LPM_RESULT_ADDRESS_W-1:0] lpm_result_address_t;
@@ -99,7 +102,11 @@ package dmt_lpm_pkg;
     lpm_result_address_t base;
   } lpm_result_block_t;
 
+  // reserve: whether an allocated block came from a reserve slot, and whether
+  // the array fills only its lower half
   typedef struct packed {
+    logic [LPM_MEMORIES-1:0]          allocated_trimmed;
+    logic [LPM_MEMORIES-1:0]          allocated_reserve;
     lpm_node_block_t [LPM_LEVELS-1:0] node_allocated;
     lpm_node_block_t [LPM_LEVELS-1:0] node_retired;
     lpm_result_block_t                result_allocated;
@@ -107,6 +114,13 @@ package dmt_lpm_pkg;
   } lpm_blocks_t;
 
   localparam int unsigned LPM_BLOCKS_W = $bits(lpm_blocks_t);
+
+  // reserve slot of one order in one memory
+  typedef enum logic [1:0] {
+    SLOT_NONE  = 2'd0,
+    SLOT_HELD  = 2'd1,
+    SLOT_TAKEN = 2'd2
+  } lpm_slot_e;
 
   // copy jobs of one memory
   typedef enum logic [1:0] {

@@ -56,26 +56,17 @@ module dmt_lpm_update
 );
 
   localparam int unsigned VRF_W = 8;
-  localparam int unsigned MEMORIES = LPM_LEVELS + 1;
-  localparam int unsigned RESULT_MEMORY = LPM_LEVELS;
-  localparam int unsigned RANK_W = LPM_INTERNAL_W + 1;
-  localparam int unsigned RANK_PARTS = RANK_W / LPM_CHUNK_W;
+  localparam int unsigned MEMORIES = LPM_MEMORIES;
+  localparam int unsigned RESULT_MEMORY = LPM_RESULT_MEMORY;
   localparam int unsigned POSITION_W = LPM_STRIDE + 1;
   localparam table_id_t ROUTE_TABLE = TABLE_ID_W'(3);
   localparam logic [LPM_LENGTH_W-1:0] IPV4_LENGTH_MAX = LPM_LENGTH_W'(LPM_IPV4_LENGTH_MAX);
   localparam logic [LPM_LENGTH_W-1:0] IPV6_LENGTH_MAX = LPM_LENGTH_W'(LPM_IPV6_LENGTH_MAX);
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     UPDATE_IDLE,
     UPDATE_CHECK,
-    UPDATE_ROOT,
-    UPDATE_ROOT_TAKE,
-    UPDATE_READ,
-    UPDATE_READ_WAIT,
-    UPDATE_RANK,
-    UPDATE_COUNT,
-    UPDATE_RANK_TAKE,
-    UPDATE_SETTLE,
+    UPDATE_WALK,
     UPDATE_JUDGE,
     UPDATE_PLAN,
     UPDATE_ALLOCATE,
@@ -84,7 +75,6 @@ module dmt_lpm_update
     UPDATE_BUILD,
     UPDATE_WRITE,
     UPDATE_WRITE_WAIT,
-    UPDATE_ROOT_WRITE,
     UPDATE_FINISH
   } state_e;
 
@@ -106,8 +96,6 @@ module dmt_lpm_update
     metadata_t meta_mask;
     metadata_t meta_value;
   } action_beat_2_t;
-
-  typedef logic [LPM_NODE_ADDRESS_W-1:0] node_address_t;
 
   // command; reserved fields and beats past the route are ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -137,34 +125,24 @@ module dmt_lpm_update
   logic [POSITION_W-1:0] position_q;
 
   // pending path
-  logic [LPM_LEVEL_W-1:0] level_q;
-  lpm_node_t [LPM_LEVELS-1:0] node_q;
-  // the walk ranks the bitmaps of the current node, nothing else
-  /* verilator lint_off UNUSEDSIGNAL */
-  lpm_node_t current_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LPM_LEVELS-1:0] exists_q;
-  node_address_t [LPM_LEVELS-1:0] array_base_q;
-  lpm_count_t [LPM_LEVELS-1:0] array_count_q;
-  lpm_count_t [LPM_LEVELS-1:0] array_rank_q;
-  lpm_count_t result_count_q;
-  lpm_count_t result_rank_q;
-  logic result_present_q;
-  lpm_result_address_t result_base_q;
-  lpm_root_pointer_t root_pointer;
-  logic [LPM_STRIDE-1:0] walk_byte;
-
-  // rank of a bit among the set bits of a node bitmap
-  logic [RANK_W-1:0] rank_vector;
-  logic [POSITION_W-1:0] rank_position;
-  logic [RANK_W-1:0] rank_masked;
-  logic [RANK_W-1:0] rank_vector_q;
-  logic [POSITION_W-1:0] rank_position_q;
-  lpm_part_t [RANK_PARTS-1:0] rank_below_q;
-  lpm_part_t [RANK_PARTS-1:0] rank_all_q;
-  logic rank_bit_q;
-  lpm_count_t rank_below;
-  lpm_count_t rank_all;
+  logic walk_start;
+  logic walk_done;
+  logic copy_read;
+  logic [LPM_LEVEL_W-1:0] copy_read_level;
+  lpm_node_address_t copy_read_address;
+  logic [LPM_LEVELS-1:0] copy_read_done;
+  lpm_node_t [LPM_LEVELS-1:0] copy_read_data;
+  logic [LPM_LEVELS-1:0] walk_build;
+  lpm_node_t [LPM_LEVELS-1:0] node_new;
+  logic [LPM_LEVELS-1:0] exists;
+  lpm_node_t [LPM_LEVELS-1:0] path_node;
+  lpm_node_address_t [LPM_LEVELS-1:0] array_base;
+  lpm_count_t [LPM_LEVELS-1:0] array_count;
+  lpm_count_t [LPM_LEVELS-1:0] array_rank;
+  lpm_result_address_t result_base;
+  lpm_count_t result_count;
+  lpm_count_t result_rank;
+  logic result_present;
 
   // plan
   logic [LPM_LEVELS-1:0] internal_empty;
@@ -179,7 +157,6 @@ module dmt_lpm_update
   lpm_order_t [LPM_LEVELS-1:0] plan_retire_order;
   logic [LPM_LEVELS-1:0] plan_removed;
   logic [LPM_LEVELS-1:0] plan_node_removed;
-  logic [LPM_LEVELS-1:0] node_removed_q;
   logic plan_result_job;
   lpm_cow_kind_e plan_result_kind;
   logic plan_result_allocate;
@@ -197,59 +174,53 @@ module dmt_lpm_update
   logic [MEMORIES-1:0] retire_q;
   lpm_order_t [MEMORIES-1:0] retire_order_q;
   logic [MEMORIES-1:0] removed_q;
+  logic [LPM_LEVELS-1:0] node_removed_q;
 
-  // allocators
+  // free space of every memory
+  logic space_start;
+  logic space_keep;
+  logic space_release;
+  logic [MEMORIES-1:0] space_settled;
+  logic [MEMORIES-1:0] space_ok;
+  logic [MEMORIES-1:0] space_ready;
+  lpm_result_address_t [MEMORIES-1:0] space_base;
+  lpm_order_t [MEMORIES-1:0] space_block_order;
+  logic [MEMORIES-1:0] space_reserve;
+  logic [MEMORIES-1:0] space_trimmed;
+  logic [MEMORIES-1:0] space_private;
+  lpm_result_address_t [MEMORIES-1:0] query_base;
+  logic [MEMORIES-1:0] space_walk_ready;
+  logic walk_end;
+
+  // allocators; the bases are watched by the bound checker
+  logic [MEMORIES-1:0] alloc_ready;
   logic [MEMORIES-1:0] alloc_request;
+  lpm_order_t [MEMORIES-1:0] alloc_order;
   logic [MEMORIES-1:0] alloc_done;
   logic [MEMORIES-1:0] alloc_ok;
-  lpm_result_address_t [MEMORIES-1:0] alloc_base;
-  logic [MEMORIES-1:0] alloc_wait_q;
-  logic [MEMORIES-1:0] alloc_ok_q;
-  lpm_result_address_t [MEMORIES-1:0] alloc_base_q;
-  logic [MEMORIES-1:0] alloc_private;
-  lpm_result_address_t [MEMORIES-1:0] query_base;
-  logic [MEMORIES-1:0] free_q;
-  lpm_result_address_t [MEMORIES-1:0] free_base_q;
-  lpm_order_t [MEMORIES-1:0] free_order_q;
-  logic [MEMORIES-1:0][LPM_FREE_COUNT_W-1:0] free_count;
-  logic private_clear;
-
-  // writes
-  lpm_node_address_t [LPM_LEVELS-1:0] base_after;
-  lpm_result_address_t result_base_after;
-  lpm_node_t [LPM_LEVELS-1:0] node_new;
-  logic [MEMORIES-1:0] cow_start_q;
-  lpm_cow_kind_e [MEMORIES-1:0] cow_kind_q;
-  lpm_result_address_t [MEMORIES-1:0] cow_source_q;
-  lpm_result_address_t [MEMORIES-1:0] cow_target_q;
-  lpm_result_address_t [MEMORIES-1:0] cow_source;
-  lpm_result_address_t [MEMORIES-1:0] cow_target;
-  lpm_count_t [MEMORIES-1:0] cow_count_q;
-  lpm_count_t [MEMORIES-1:0] cow_rank_q;
-  logic [MEMORIES-1:0] cow_done;
-  logic [LPM_LEVELS-1:0] node_cow_done;
-  logic [LPM_LEVELS-1:0] node_start;
-  logic [MEMORIES-1:0] cow_wait_q;
-  lpm_node_t [LPM_LEVELS-1:0] cow_node_read;
-  logic [LPM_LEVELS-1:0][LPM_NODE_ADDRESS_W-1:0] node_cow_address;
-  logic [LPM_LEVELS-1:0] node_cow_write;
-  // results are copied but never read alone
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ACTION_W-1:0] result_cow_read;
+  lpm_result_address_t [MEMORIES-1:0] alloc_base;
+  lpm_result_address_t [MEMORIES-1:0] alloc_free_base;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LPM_RESULT_ADDRESS_W-1:0] result_cow_address;
-  logic [ACTION_W-1:0] result_cow_write_data;
-  logic result_cow_write;
-  logic root_write_q;
-  lpm_root_pointer_t root_pending_q;
+  logic [MEMORIES-1:0] alloc_free_ready;
+  logic [MEMORIES-1:0] alloc_free;
+  lpm_order_t [MEMORIES-1:0] alloc_free_order;
+  logic [MEMORIES-1:0][LPM_FREE_COUNT_W-1:0] free_count;
+
+  // copies
+  logic copy_start;
+  logic copy_done;
 
   // walk records and counts
   lpm_blocks_t walk_blocks;
   logic walk_accept;
   logic walk_sweep;
-  logic [MEMORIES-1:0] walk_free;
-  lpm_result_address_t [MEMORIES-1:0] walk_free_base;
-  lpm_order_t [MEMORIES-1:0] walk_free_order;
+  logic [MEMORIES-1:0] walk_allocated;
+  lpm_order_t [MEMORIES-1:0] walk_allocated_order;
+  lpm_result_address_t [MEMORIES-1:0] walk_allocated_base;
+  logic [MEMORIES-1:0] walk_retired;
+  lpm_order_t [MEMORIES-1:0] walk_retired_order;
+  lpm_result_address_t [MEMORIES-1:0] walk_retired_base;
   lpm_blocks_t record_blocks;
   logic [LPM_ROUTE_COUNT_W-1:0] routes_committed_q;
   logic [LPM_ROUTE_COUNT_W-1:0] routes_new_q;
@@ -304,8 +275,6 @@ module dmt_lpm_update
     end
   end
 
-  assign walk_byte = prefix_q[LPM_ADDRESS_W-1-LPM_STRIDE*level_q-:LPM_STRIDE];
-
   // operation steps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,7 +288,7 @@ module dmt_lpm_update
           end
         end
         UPDATE_CHECK: begin
-          state_q  <= UPDATE_ROOT;
+          state_q  <= UPDATE_WALK;
           status_q <= STATUS_OK;
           if (bad_q) begin
             status_q <= STATUS_BAD_COMMAND;
@@ -329,55 +298,45 @@ module dmt_lpm_update
             state_q  <= UPDATE_FINISH;
           end
         end
-        UPDATE_ROOT: state_q <= UPDATE_ROOT_TAKE;
-        UPDATE_ROOT_TAKE: state_q <= root_pointer.valid ? UPDATE_READ : UPDATE_SETTLE;
-        UPDATE_READ: state_q <= UPDATE_READ_WAIT;
-        UPDATE_READ_WAIT: begin
-          if (node_cow_done[level_q]) begin
-            state_q <= UPDATE_RANK;
+        UPDATE_WALK: begin
+          if (walk_done) begin
+            state_q <= UPDATE_JUDGE;
           end
         end
-        UPDATE_RANK: state_q <= UPDATE_COUNT;
-        UPDATE_COUNT: state_q <= UPDATE_RANK_TAKE;
-        UPDATE_RANK_TAKE: begin
-          state_q <= UPDATE_SETTLE;
-          if (level_q != target_q && rank_bit_q) begin
-            state_q <= UPDATE_READ;
-          end
-        end
-        UPDATE_SETTLE: state_q <= UPDATE_JUDGE;
         UPDATE_JUDGE: begin
           state_q <= UPDATE_PLAN;
-          if (!delete_q && exists_q[target_q] && result_present_q) begin
+          if (!delete_q && exists[target_q] && result_present) begin
             status_q <= STATUS_DUPLICATE;
             state_q  <= UPDATE_FINISH;
-          end else if (delete_q && !(exists_q[target_q] && result_present_q)) begin
+          end else if (delete_q && !(exists[target_q] && result_present)) begin
             status_q <= STATUS_NOT_FOUND;
             state_q  <= UPDATE_FINISH;
           end
         end
         UPDATE_PLAN: state_q <= UPDATE_ALLOCATE;
-        UPDATE_ALLOCATE: state_q <= UPDATE_ALLOCATE_WAIT;
+        UPDATE_ALLOCATE: begin
+          if (&space_ready) begin
+            state_q <= UPDATE_ALLOCATE_WAIT;
+          end
+        end
         UPDATE_ALLOCATE_WAIT: begin
-          if ((alloc_wait_q & ~alloc_done) == '0) begin
-            state_q <= UPDATE_BUILD;
-            if (((alloc_ok_q | (alloc_done & alloc_ok)) & allocate_q) != allocate_q) begin
-              state_q <= UPDATE_RELEASE;
-            end
+          if (&space_settled) begin
+            state_q <= (&space_ok) ? UPDATE_BUILD : UPDATE_RELEASE;
           end
         end
         UPDATE_RELEASE: begin
-          status_q <= STATUS_NO_RESOURCES;
-          state_q  <= UPDATE_FINISH;
+          if (&space_ready) begin
+            status_q <= STATUS_NO_RESOURCES;
+            state_q  <= UPDATE_FINISH;
+          end
         end
         UPDATE_BUILD: state_q <= UPDATE_WRITE;
         UPDATE_WRITE: state_q <= UPDATE_WRITE_WAIT;
         UPDATE_WRITE_WAIT: begin
-          if ((cow_wait_q & ~cow_done) == '0) begin
-            state_q <= UPDATE_ROOT_WRITE;
+          if (copy_done) begin
+            state_q <= UPDATE_FINISH;
           end
         end
-        UPDATE_ROOT_WRITE: state_q <= UPDATE_FINISH;
         default: state_q <= UPDATE_IDLE;
       endcase
     end
@@ -387,117 +346,54 @@ module dmt_lpm_update
   assign lpm_upd_status = status_q;
   assign lpm_upd_log_append = lpm_upd_done && status_q == STATUS_OK;
 
-  // root of the pending path
+  // walk of the pending path
   assign upd_lpm_root_index = root_index_q;
-  assign root_pointer = lpm_upd_root.dirty ? lpm_upd_root.pending : lpm_upd_root.active;
+  assign walk_start = state_q == UPDATE_CHECK && !bad_q && !log_full_q;
 
-  // walk down the pending path, one node read per level
-  always_ff @(posedge clk) begin
-    case (state_q)
-      UPDATE_CHECK: begin
-        exists_q         <= '0;
-        result_count_q   <= '0;
-        result_rank_q    <= '0;
-        result_present_q <= 1'b0;
-        array_count_q[0] <= '0;
-        array_rank_q[0]  <= '0;
-      end
-      UPDATE_ROOT_TAKE: begin
-        level_q         <= '0;
-        array_base_q[0] <= node_address_t'(root_pointer.node);
-        array_rank_q[0] <= '0;
-        if (root_pointer.valid) begin
-          array_count_q[0] <= lpm_count_t'(1);
-        end
-      end
-      UPDATE_READ_WAIT: begin
-        if (node_cow_done[level_q]) begin
-          node_q[level_q]   <= cow_node_read[level_q];
-          current_q         <= cow_node_read[level_q];
-          exists_q[level_q] <= 1'b1;
-          if (level_q == target_q) begin
-            result_base_q <= cow_node_read[level_q].result_base;
-          end
-        end
-      end
-      UPDATE_RANK_TAKE: begin
-        if (level_q == target_q) begin
-          result_count_q   <= rank_all;
-          result_rank_q    <= rank_below;
-          result_present_q <= rank_bit_q;
-        end else begin
-          level_q                  <= level_q + 1'b1;
-          array_base_q[level_q+1]  <= current_q.child_base;
-          array_count_q[level_q+1] <= rank_all;
-          array_rank_q[level_q+1]  <= rank_below;
-        end
-      end
-      UPDATE_BUILD: begin
-        for (int k = 0; k < LPM_LEVELS; k++) begin
-          if (job_q[k]) begin
-            node_q[k] <= node_new[k];
-          end
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // rank in three steps: the bitmap, its chunk counts, then their sums
-  assign rank_vector = (level_q == target_q) ? RANK_W'(current_q.internal) :
-      RANK_W'(current_q.external);
-  assign rank_position = (level_q == target_q) ? position_q : POSITION_W'(walk_byte);
-
-  always_ff @(posedge clk) begin
-    if (state_q == UPDATE_RANK) begin
-      rank_vector_q   <= rank_vector;
-      rank_position_q <= rank_position;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < RANK_W; i++) begin
-      rank_masked[i] = rank_vector_q[i] && (i < int'(rank_position_q));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == UPDATE_COUNT) begin
-      for (int part = 0; part < RANK_PARTS; part++) begin
-        rank_below_q[part] <= count_ones(rank_masked[part*LPM_CHUNK_W+:LPM_CHUNK_W]);
-        rank_all_q[part]   <= count_ones(rank_vector_q[part*LPM_CHUNK_W+:LPM_CHUNK_W]);
-      end
-      rank_bit_q <= rank_vector_q[rank_position_q];
-    end
-  end
-
-  always_comb begin
-    rank_below = '0;
-    rank_all   = '0;
-    for (int part = 0; part < RANK_PARTS; part++) begin
-      rank_below = rank_below + lpm_count_t'(rank_below_q[part]);
-      rank_all   = rank_all + lpm_count_t'(rank_all_q[part]);
-    end
-  end
+  dmt_lpm_walk u_walk (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .update_walk_start         (walk_start),
+      .update_walk_prefix        (prefix_q),
+      .update_walk_target        (target_q),
+      .update_walk_position      (position_q),
+      .update_walk_root          (lpm_upd_root),
+      .walk_update_done          (walk_done),
+      .walk_copy_read            (copy_read),
+      .walk_copy_read_level      (copy_read_level),
+      .walk_copy_read_address    (copy_read_address),
+      .copy_walk_read_done       (copy_read_done),
+      .copy_walk_read_data       (copy_read_data),
+      .update_walk_build         (walk_build),
+      .update_walk_build_node    (node_new),
+      .walk_update_exists        (exists),
+      .walk_update_node          (path_node),
+      .walk_update_array_base    (array_base),
+      .walk_update_array_count   (array_count),
+      .walk_update_array_rank    (array_rank),
+      .walk_update_result_base   (result_base),
+      .walk_update_result_count  (result_count),
+      .walk_update_result_rank   (result_rank),
+      .walk_update_result_present(result_present)
+  );
 
   // plan of the blocks to copy, allocate and retire
   for (genvar k = 0; k < LPM_LEVELS; k++) begin : g_empty
-    assign internal_empty[k] = node_q[k].internal == '0;
-    assign external_empty[k] = node_q[k].external == '0;
+    assign internal_empty[k] = path_node[k].internal == '0;
+    assign external_empty[k] = path_node[k].external == '0;
   end
 
   dmt_lpm_plan u_plan (
       .walk_plan_delete               (delete_q),
       .walk_plan_target               (target_q),
-      .walk_plan_exists               (exists_q),
-      .walk_plan_array_count          (array_count_q),
-      .walk_plan_array_rank           (array_rank_q),
-      .walk_plan_array_private        (alloc_private[LPM_LEVELS-1:0]),
+      .walk_plan_exists               (exists),
+      .walk_plan_array_count          (array_count),
+      .walk_plan_array_rank           (array_rank),
+      .walk_plan_array_private        (space_private[LPM_LEVELS-1:0]),
       .walk_plan_internal_empty       (internal_empty),
       .walk_plan_external_empty       (external_empty),
-      .walk_plan_result_count         (result_count_q),
-      .walk_plan_result_private       (alloc_private[RESULT_MEMORY]),
+      .walk_plan_result_count         (result_count),
+      .walk_plan_result_private       (space_private[RESULT_MEMORY]),
       .plan_walk_job                  (plan_job),
       .plan_walk_job_kind             (plan_job_kind),
       .plan_walk_job_count            (plan_job_count),
@@ -542,299 +438,191 @@ module dmt_lpm_update
   always_ff @(posedge clk) begin
     if (state_q == UPDATE_PLAN) begin
       job_kind_q       <= {plan_result_kind, plan_job_kind};
-      job_count_q      <= {result_count_q, plan_job_count};
-      job_rank_q       <= {result_rank_q, plan_job_rank};
+      job_count_q      <= {result_count, plan_job_count};
+      job_rank_q       <= {result_rank, plan_job_rank};
       allocate_order_q <= {plan_result_allocate_order, plan_allocate_order};
       retire_order_q   <= {plan_result_retire_order, plan_retire_order};
     end
   end
 
-  // allocation: every memory in parallel; a failure gives back what was taken
-  assign alloc_request = (state_q == UPDATE_ALLOCATE) ? allocate_q : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_wait_q <= '0;
-      alloc_ok_q   <= '0;
-    end else if (state_q == UPDATE_ALLOCATE) begin
-      alloc_wait_q <= allocate_q;
-      alloc_ok_q   <= '0;
-    end else begin
-      alloc_wait_q <= alloc_wait_q & ~alloc_done;
-      alloc_ok_q   <= alloc_ok_q | (alloc_done & alloc_ok);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int m = 0; m < MEMORIES; m++) begin
-      if (alloc_done[m]) begin
-        alloc_base_q[m] <= alloc_base[m];
-      end
-    end
-  end
-
-  // new block bases, and the nodes as they are written
-  always_comb begin
-    for (int k = 0; k < LPM_LEVELS; k++) begin
-      base_after[k] = allocate_q[k] ? alloc_base_q[k][LPM_NODE_ADDRESS_W-1:0] : array_base_q[k];
-    end
-    result_base_after = allocate_q[RESULT_MEMORY] ? alloc_base_q[RESULT_MEMORY] : result_base_q;
-  end
+  // allocation in every memory at once; one failure gives back every block
+  assign space_start = state_q == UPDATE_ALLOCATE && (&space_ready);
+  assign space_keep = state_q == UPDATE_ALLOCATE_WAIT && (&space_settled) && (&space_ok);
+  assign space_release = state_q == UPDATE_ALLOCATE_WAIT && (&space_settled) && !(&space_ok);
 
   always_comb begin
     for (int k = 0; k < LPM_LEVELS; k++) begin
-      logic [LPM_STRIDE-1:0] key_byte;
-      key_byte = prefix_q[LPM_ADDRESS_W-1-LPM_STRIDE*k-:LPM_STRIDE];
-      node_new[k] = exists_q[k] ? node_q[k] : '0;
-      if (k == int'(target_q)) begin
-        node_new[k].internal[position_q] = !delete_q;
-        node_new[k].result_base = removed_q[RESULT_MEMORY] ? '0 : result_base_after;
-      end else if (k < int'(target_q)) begin
-        if (!delete_q && !exists_q[k+1]) begin
-          node_new[k].external[key_byte] = 1'b1;
-          node_new[k].child_base = base_after[k+1];
-        end else if (delete_q && node_removed_q[k+1]) begin
-          node_new[k].external[key_byte] = 1'b0;
-          node_new[k].child_base = removed_q[k+1] ? '0 : base_after[k+1];
-        end else begin
-          node_new[k].child_base = base_after[k+1];
-        end
-      end
+      query_base[k] = LPM_RESULT_ADDRESS_W'(array_base[k]);
     end
+    query_base[RESULT_MEMORY] = result_base;
   end
 
-  // root: a new level 0 node, or none when the last route of the root goes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      root_write_q <= 1'b0;
-    end else begin
-      root_write_q <= state_q == UPDATE_WRITE_WAIT && (cow_wait_q & ~cow_done) == '0 &&
-          (allocate_q[0] || removed_q[0]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == UPDATE_WRITE_WAIT) begin
-      root_pending_q.valid <= !removed_q[0];
-      root_pending_q.node  <= removed_q[0] ? '0 : base_after[0][LPM_LEVEL0_ADDRESS_W-1:0];
-    end
-  end
-
-  assign upd_lpm_root_write = root_write_q;
-  assign upd_lpm_root_pending = root_pending_q;
-
-  // copy jobs: single reads while walking, copies and edits at the end
-  assign node_cow_done = cow_done[LPM_LEVELS-1:0];
-  assign node_start = LPM_LEVELS'(1) << level_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cow_start_q <= '0;
-      cow_wait_q  <= '0;
-    end else begin
-      cow_start_q <= '0;
-      if (state_q == UPDATE_READ) begin
-        cow_start_q[LPM_LEVELS-1:0] <= node_start;
-      end else if (state_q == UPDATE_WRITE) begin
-        cow_start_q <= job_q;
-        cow_wait_q  <= job_q;
-      end else begin
-        cow_wait_q <= cow_wait_q & ~cow_done;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == UPDATE_READ) begin
-      cow_kind_q[level_q] <= COW_READ;
-      cow_source_q[level_q] <= LPM_RESULT_ADDRESS_W'(array_base_q[level_q] +
-          node_address_t'(array_rank_q[level_q]));
-    end else if (state_q == UPDATE_WRITE) begin
-      cow_kind_q   <= job_kind_q;
-      cow_source_q <= cow_source;
-      cow_target_q <= cow_target;
-      cow_count_q  <= job_count_q;
-      cow_rank_q   <= job_rank_q;
-    end
-  end
+  // route records of the walk
+  assign walk_blocks = lpm_blocks_t'(upd_lpm_walk_write.entry.key[LPM_BLOCKS_W-1:0]);
+  assign walk_sweep = upd_lpm_walk_write.entry.flags.active;
+  assign lpm_upd_walk_ready = state_q == UPDATE_IDLE && (&space_walk_ready);
+  assign walk_accept = upd_lpm_walk_valid && lpm_upd_walk_ready &&
+      upd_lpm_walk_write.kind == RECORD_ROUTE;
+  assign walk_end = bundle_lpm_flip || bundle_lpm_discard;
 
   always_comb begin
-    for (int m = 0; m < MEMORIES; m++) begin
-      if (m == RESULT_MEMORY) begin
-        cow_target[m] = result_base_after;
-        cow_source[m] = result_base_q;
-      end else begin
-        cow_target[m] = LPM_RESULT_ADDRESS_W'(base_after[m]);
-        cow_source[m] = LPM_RESULT_ADDRESS_W'(array_base_q[m]);
-      end
-      if (job_count_q[m] == '0) begin
-        cow_source[m] = cow_target[m];
-      end
+    for (int k = 0; k < LPM_LEVELS; k++) begin
+      walk_allocated[k] = walk_blocks.node_allocated[k].valid;
+      walk_allocated_order[k] = walk_blocks.node_allocated[k].order;
+      walk_allocated_base[k] = LPM_RESULT_ADDRESS_W'(walk_blocks.node_allocated[k].base);
+      walk_retired[k] = walk_blocks.node_retired[k].valid;
+      walk_retired_order[k] = walk_blocks.node_retired[k].order;
+      walk_retired_base[k] = LPM_RESULT_ADDRESS_W'(walk_blocks.node_retired[k].base);
     end
+    walk_allocated[RESULT_MEMORY] = walk_blocks.result_allocated.valid;
+    walk_allocated_order[RESULT_MEMORY] = walk_blocks.result_allocated.order;
+    walk_allocated_base[RESULT_MEMORY] = walk_blocks.result_allocated.base;
+    walk_retired[RESULT_MEMORY] = walk_blocks.result_retired.valid;
+    walk_retired_order[RESULT_MEMORY] = walk_blocks.result_retired.order;
+    walk_retired_base[RESULT_MEMORY] = walk_blocks.result_retired.base;
   end
 
-  for (genvar k = 0; k < LPM_LEVELS; k++) begin : g_node_cow
-    localparam int unsigned LEAVES = (k == 0) ? LPM_LEVEL0_NODES : LPM_LEVEL_NODES;
-    localparam int unsigned ORDER_MAX = (k == 0) ? LPM_LEVEL0_ORDER_MAX : LPM_NODE_ORDER_MAX;
+  for (genvar m = 0; m < MEMORIES; m++) begin : g_memory
+    localparam int unsigned LEAVES = (m == RESULT_MEMORY) ? LPM_RESULTS :
+        (m == 0) ? LPM_LEVEL0_NODES : LPM_LEVEL_NODES;
+    localparam int unsigned ORDER_MAX = (m == RESULT_MEMORY) ? LPM_RESULT_ORDER_MAX :
+        (m == 0) ? LPM_LEVEL0_ORDER_MAX : LPM_NODE_ORDER_MAX;
     localparam int unsigned ADDRESS_W = $clog2(LEAVES);
 
+    logic [ADDRESS_W-1:0] base;
     logic [ADDRESS_W-1:0] allocated_base;
+    logic [ADDRESS_W-1:0] free_base;
 
-    dmt_lpm_cow #(
-        .DATA_W   (LPM_NODE_W),
-        .ADDRESS_W(LPM_NODE_ADDRESS_W)
-    ) u_cow (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .update_cow_start      (cow_start_q[k]),
-        .update_cow_kind       (cow_kind_q[k]),
-        .update_cow_source     (cow_source_q[k][LPM_NODE_ADDRESS_W-1:0]),
-        .update_cow_target     (cow_target_q[k][LPM_NODE_ADDRESS_W-1:0]),
-        .update_cow_count      (cow_count_q[k]),
-        .update_cow_rank       (cow_rank_q[k]),
-        .update_cow_data       (node_q[k]),
-        .cow_update_done       (cow_done[k]),
-        .cow_update_read_data  (cow_node_read[k]),
-        .cow_memory_req_valid  (upd_lpm_node_req_valid[k]),
-        .memory_cow_req_ready  (lpm_upd_node_req_ready[k]),
-        .cow_memory_req_write  (node_cow_write[k]),
-        .cow_memory_req_address(node_cow_address[k]),
-        .cow_memory_req_data   (upd_lpm_node_req[k].node),
-        .memory_cow_rsp_valid  (lpm_upd_node_rsp_valid[k]),
-        .memory_cow_rsp_data   (lpm_upd_node_rsp[k])
+    dmt_lpm_space #(
+        .LEAVES   (LEAVES),
+        .ORDER_MAX(ORDER_MAX),
+        .RESERVE  (m != 0)
+    ) u_space (
+        .clk                           (clk),
+        .rst_n                         (rst_n),
+        .update_space_start            (space_start),
+        .update_space_delete           (delete_q),
+        .update_space_allocate         (allocate_q[m]),
+        .update_space_order            (allocate_order_q[m]),
+        .update_space_present          (retire_q[m]),
+        .update_space_present_order    (retire_order_q[m]),
+        .space_update_settled          (space_settled[m]),
+        .space_update_ok               (space_ok[m]),
+        .space_update_base             (base),
+        .space_update_block_order      (space_block_order[m]),
+        .space_update_reserve          (space_reserve[m]),
+        .space_update_trimmed          (space_trimmed[m]),
+        .update_space_keep             (space_keep),
+        .update_space_release          (space_release),
+        .space_update_ready            (space_ready[m]),
+        .update_space_query_base       (query_base[m][ADDRESS_W-1:0]),
+        .space_update_private          (space_private[m]),
+        .update_space_walk             (walk_accept),
+        .update_space_sweep            (walk_sweep),
+        .update_space_allocated        (walk_allocated[m]),
+        .update_space_allocated_order  (walk_allocated_order[m]),
+        .update_space_allocated_base   (walk_allocated_base[m][ADDRESS_W-1:0]),
+        .update_space_allocated_reserve(walk_blocks.allocated_reserve[m]),
+        .update_space_allocated_trimmed(walk_blocks.allocated_trimmed[m]),
+        .update_space_retired          (walk_retired[m]),
+        .update_space_retired_order    (walk_retired_order[m]),
+        .update_space_retired_base     (walk_retired_base[m][ADDRESS_W-1:0]),
+        .space_update_walk_ready       (space_walk_ready[m]),
+        .update_space_walk_end         (walk_end),
+        .alloc_space_ready             (alloc_ready[m]),
+        .space_alloc_request           (alloc_request[m]),
+        .space_alloc_order             (alloc_order[m]),
+        .alloc_space_done              (alloc_done[m]),
+        .alloc_space_ok                (alloc_ok[m]),
+        .alloc_space_base              (allocated_base),
+        .alloc_space_free_ready        (alloc_free_ready[m]),
+        .space_alloc_free              (alloc_free[m]),
+        .space_alloc_free_base         (free_base),
+        .space_alloc_free_order        (alloc_free_order[m])
     );
-
-    assign upd_lpm_node_req[k].write   = node_cow_write[k];
-    assign upd_lpm_node_req[k].address = node_cow_address[k];
 
     dmt_buddy_alloc #(
         .LEAVES   (LEAVES),
         .ORDER_MAX(ORDER_MAX)
     ) u_alloc (
-        .clk                       (clk),
-        .rst_n                     (rst_n),
-        .update_alloc_request      (alloc_request[k]),
-        .update_alloc_order        (allocate_order_q[k]),
-        .update_alloc_reserve      (delete_q),
-        .alloc_update_done         (alloc_done[k]),
-        .alloc_update_ok           (alloc_ok[k]),
-        .alloc_update_base         (allocated_base),
-        .update_alloc_free         (free_q[k]),
-        .update_alloc_free_base    (free_base_q[k][ADDRESS_W-1:0]),
-        .update_alloc_free_order   (free_order_q[k]),
-        .update_alloc_private_clear(private_clear),
-        .update_alloc_query_base   (query_base[k][ADDRESS_W-1:0]),
-        .alloc_update_query_private(alloc_private[k]),
-        .alloc_update_free_count   (free_count[k])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .alloc_update_ready     (alloc_ready[m]),
+        .update_alloc_request   (alloc_request[m]),
+        .update_alloc_order     (alloc_order[m]),
+        .alloc_update_done      (alloc_done[m]),
+        .alloc_update_ok        (alloc_ok[m]),
+        .alloc_update_base      (allocated_base),
+        .alloc_update_free_ready(alloc_free_ready[m]),
+        .update_alloc_free      (alloc_free[m]),
+        .update_alloc_free_base (free_base),
+        .update_alloc_free_order(alloc_free_order[m]),
+        .alloc_update_free_count(free_count[m])
     );
 
-    assign alloc_base[k] = LPM_RESULT_ADDRESS_W'(allocated_base);
-    assign query_base[k] = LPM_RESULT_ADDRESS_W'(array_base_q[k]);
+    if (ADDRESS_W < LPM_RESULT_ADDRESS_W) begin : g_narrow
+      assign space_base[m] = LPM_RESULT_ADDRESS_W'(base);
+      assign alloc_base[m] = LPM_RESULT_ADDRESS_W'(allocated_base);
+      assign alloc_free_base[m] = LPM_RESULT_ADDRESS_W'(free_base);
+    end else begin : g_full
+      assign space_base[m] = base;
+      assign alloc_base[m] = allocated_base;
+      assign alloc_free_base[m] = free_base;
+    end
+  end
+
+  for (genvar k = 0; k < LPM_LEVELS; k++) begin : g_free_nodes
     assign lpm_upd_free_nodes[k] = free_count[k];
   end
-
-  dmt_lpm_cow #(
-      .DATA_W   (ACTION_W),
-      .ADDRESS_W(LPM_RESULT_ADDRESS_W)
-  ) u_result_cow (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .update_cow_start      (cow_start_q[RESULT_MEMORY]),
-      .update_cow_kind       (cow_kind_q[RESULT_MEMORY]),
-      .update_cow_source     (cow_source_q[RESULT_MEMORY]),
-      .update_cow_target     (cow_target_q[RESULT_MEMORY]),
-      .update_cow_count      (cow_count_q[RESULT_MEMORY]),
-      .update_cow_rank       (cow_rank_q[RESULT_MEMORY]),
-      .update_cow_data       (action_q),
-      .cow_update_done       (cow_done[RESULT_MEMORY]),
-      .cow_update_read_data  (result_cow_read),
-      .cow_memory_req_valid  (upd_lpm_result_req_valid),
-      .memory_cow_req_ready  (lpm_upd_result_req_ready),
-      .cow_memory_req_write  (result_cow_write),
-      .cow_memory_req_address(result_cow_address),
-      .cow_memory_req_data   (result_cow_write_data),
-      .memory_cow_rsp_valid  (lpm_upd_result_rsp_valid),
-      .memory_cow_rsp_data   (lpm_upd_result_rsp)
-  );
-
-  assign upd_lpm_result_req = '{
-          write: result_cow_write,
-          address: result_cow_address,
-          action: result_cow_write_data
-      };
-
-  dmt_buddy_alloc #(
-      .LEAVES   (LPM_RESULTS),
-      .ORDER_MAX(LPM_RESULT_ORDER_MAX)
-  ) u_result_alloc (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .update_alloc_request      (alloc_request[RESULT_MEMORY]),
-      .update_alloc_order        (allocate_order_q[RESULT_MEMORY]),
-      .update_alloc_reserve      (delete_q),
-      .alloc_update_done         (alloc_done[RESULT_MEMORY]),
-      .alloc_update_ok           (alloc_ok[RESULT_MEMORY]),
-      .alloc_update_base         (alloc_base[RESULT_MEMORY]),
-      .update_alloc_free         (free_q[RESULT_MEMORY]),
-      .update_alloc_free_base    (free_base_q[RESULT_MEMORY]),
-      .update_alloc_free_order   (free_order_q[RESULT_MEMORY]),
-      .update_alloc_private_clear(private_clear),
-      .update_alloc_query_base   (query_base[RESULT_MEMORY]),
-      .alloc_update_query_private(alloc_private[RESULT_MEMORY]),
-      .alloc_update_free_count   (free_count[RESULT_MEMORY])
-  );
-
-  assign query_base[RESULT_MEMORY] = result_base_q;
   assign lpm_upd_free_results = free_count[RESULT_MEMORY];
 
-  // frees: the blocks a sweep retires or a rollback drops, or the blocks a
-  // failed operation took, all memories in one cycle
-  assign lpm_upd_walk_ready = state_q == UPDATE_IDLE;
-  assign walk_accept = upd_lpm_walk_valid && lpm_upd_walk_ready &&
-      upd_lpm_walk_write.kind == RECORD_ROUTE;
-  assign walk_blocks = lpm_blocks_t'(upd_lpm_walk_write.entry.key[LPM_BLOCKS_W-1:0]);
-  assign walk_sweep = upd_lpm_walk_write.entry.flags.active;
+  // new nodes and copies
+  assign walk_build = (state_q == UPDATE_BUILD) ? job_q[LPM_LEVELS-1:0] : '0;
+  assign copy_start = state_q == UPDATE_WRITE;
 
-  always_comb begin
-    for (int k = 0; k < LPM_LEVELS; k++) begin
-      lpm_node_block_t block;
-      block = walk_sweep ? walk_blocks.node_retired[k] : walk_blocks.node_allocated[k];
-      walk_free[k] = block.valid;
-      walk_free_base[k] = LPM_RESULT_ADDRESS_W'(block.base);
-      walk_free_order[k] = block.order;
-    end
-    walk_free[RESULT_MEMORY] = walk_sweep ? walk_blocks.result_retired.valid :
-        walk_blocks.result_allocated.valid;
-    walk_free_base[RESULT_MEMORY] = walk_sweep ? walk_blocks.result_retired.base :
-        walk_blocks.result_allocated.base;
-    walk_free_order[RESULT_MEMORY] = walk_sweep ? walk_blocks.result_retired.order :
-        walk_blocks.result_allocated.order;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_q <= '0;
-    end else if (walk_accept) begin
-      free_q <= walk_free;
-    end else if (state_q == UPDATE_RELEASE) begin
-      free_q <= allocate_q & alloc_ok_q;
-    end else begin
-      free_q <= '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_accept) begin
-      free_base_q  <= walk_free_base;
-      free_order_q <= walk_free_order;
-    end else if (state_q == UPDATE_RELEASE) begin
-      free_base_q  <= alloc_base_q;
-      free_order_q <= allocate_order_q;
-    end
-  end
+  dmt_lpm_copy u_copy (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .walk_copy_read          (copy_read),
+      .walk_copy_read_level    (copy_read_level),
+      .walk_copy_read_address  (copy_read_address),
+      .copy_walk_read_done     (copy_read_done),
+      .copy_walk_read_data     (copy_read_data),
+      .update_copy_delete      (delete_q),
+      .update_copy_prefix      (prefix_q),
+      .update_copy_target      (target_q),
+      .update_copy_position    (position_q),
+      .update_copy_action      (action_q),
+      .update_copy_exists      (exists),
+      .update_copy_node        (path_node),
+      .update_copy_array_base  (array_base),
+      .update_copy_result_base (result_base),
+      .update_copy_job         (job_q),
+      .update_copy_kind        (job_kind_q),
+      .update_copy_count       (job_count_q),
+      .update_copy_rank        (job_rank_q),
+      .update_copy_allocate    (allocate_q),
+      .update_copy_base        (space_base),
+      .update_copy_removed     (removed_q),
+      .update_copy_node_removed(node_removed_q),
+      .copy_update_node        (node_new),
+      .update_copy_start       (copy_start),
+      .copy_update_done        (copy_done),
+      .upd_lpm_node_req_valid  (upd_lpm_node_req_valid),
+      .lpm_upd_node_req_ready  (lpm_upd_node_req_ready),
+      .upd_lpm_node_req        (upd_lpm_node_req),
+      .lpm_upd_node_rsp_valid  (lpm_upd_node_rsp_valid),
+      .lpm_upd_node_rsp        (lpm_upd_node_rsp),
+      .upd_lpm_result_req_valid(upd_lpm_result_req_valid),
+      .lpm_upd_result_req_ready(lpm_upd_result_req_ready),
+      .upd_lpm_result_req      (upd_lpm_result_req),
+      .lpm_upd_result_rsp_valid(lpm_upd_result_rsp_valid),
+      .lpm_upd_result_rsp      (lpm_upd_result_rsp),
+      .upd_lpm_root_write      (upd_lpm_root_write),
+      .upd_lpm_root_pending    (upd_lpm_root_pending)
+  );
 
   // end of a sweep or a rollback
-  assign private_clear = bundle_lpm_flip || bundle_lpm_discard;
   assign upd_lpm_root_flip = bundle_lpm_flip;
   assign upd_lpm_root_discard = bundle_lpm_discard;
 
@@ -859,25 +647,27 @@ module dmt_lpm_update
     for (int k = 0; k < LPM_LEVELS; k++) begin
       record_blocks.node_allocated[k] = '{
           valid: allocate_q[k],
-          order: allocate_order_q[k],
-          base: alloc_base_q[k][LPM_NODE_ADDRESS_W-1:0]
+          order: space_block_order[k],
+          base: space_base[k][LPM_NODE_ADDRESS_W-1:0]
       };
       record_blocks.node_retired[k] = '{
           valid: retire_q[k],
           order: retire_order_q[k],
-          base: array_base_q[k]
+          base: array_base[k]
       };
     end
     record_blocks.result_allocated = '{
         valid: allocate_q[RESULT_MEMORY],
-        order: allocate_order_q[RESULT_MEMORY],
-        base: alloc_base_q[RESULT_MEMORY]
+        order: space_block_order[RESULT_MEMORY],
+        base: space_base[RESULT_MEMORY]
     };
     record_blocks.result_retired = '{
         valid: retire_q[RESULT_MEMORY],
         order: retire_order_q[RESULT_MEMORY],
-        base: result_base_q
+        base: result_base
     };
+    record_blocks.allocated_reserve = space_reserve & allocate_q;
+    record_blocks.allocated_trimmed = space_trimmed & allocate_q;
   end
 
   always_comb begin

@@ -6,6 +6,9 @@ rtl/dmt_lpm_level.sv
 rtl/dmt_lpm_engine.sv
 rtl/dmt_buddy_alloc.sv
 rtl/dmt_lpm_cow.sv
+rtl/dmt_lpm_walk.sv
+rtl/dmt_lpm_space.sv
+rtl/dmt_lpm_copy.sv
 rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/checkers/dmt_lpm_checker.sv

@@ -1,0 +1,421 @@
+module dmt_lpm_space
+  import dmt_lpm_pkg::*;
+#(
+    parameter int unsigned LEAVES = 2048,
+    parameter int unsigned ORDER_MAX = 8,
+    parameter bit RESERVE = 1'b1,
+    localparam int unsigned ADDRESS_W = $clog2(LEAVES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // blocks of one operation
+    input  logic                 update_space_start,
+    input  logic                 update_space_delete,
+    input  logic                 update_space_allocate,
+    input  lpm_order_t           update_space_order,
+    input  logic                 update_space_present,
+    input  lpm_order_t           update_space_present_order,
+    output logic                 space_update_settled,
+    output logic                 space_update_ok,
+    output logic [ADDRESS_W-1:0] space_update_base,
+    output lpm_order_t           space_update_block_order,
+    output logic                 space_update_reserve,
+    output logic                 space_update_trimmed,
+    input  logic                 update_space_keep,
+    input  logic                 update_space_release,
+    output logic                 space_update_ready,
+
+    // private marks
+    input  logic [ADDRESS_W-1:0] update_space_query_base,
+    output logic                 space_update_private,
+
+    // route records of a sweep or rollback
+    input  logic                 update_space_walk,
+    input  logic                 update_space_sweep,
+    input  logic                 update_space_allocated,
+    input  lpm_order_t           update_space_allocated_order,
+    input  logic [ADDRESS_W-1:0] update_space_allocated_base,
+    input  logic                 update_space_allocated_reserve,
+    input  logic                 update_space_allocated_trimmed,
+    input  logic                 update_space_retired,
+    input  lpm_order_t           update_space_retired_order,
+    input  logic [ADDRESS_W-1:0] update_space_retired_base,
+    output logic                 space_update_walk_ready,
+    input  logic                 update_space_walk_end,
+
+    // buddy allocator
+    input  logic                 alloc_space_ready,
+    output logic                 space_alloc_request,
+    output lpm_order_t           space_alloc_order,
+    input  logic                 alloc_space_done,
+    input  logic                 alloc_space_ok,
+    input  logic [ADDRESS_W-1:0] alloc_space_base,
+    input  logic                 alloc_space_free_ready,
+    output logic                 space_alloc_free,
+    output logic [ADDRESS_W-1:0] space_alloc_free_base,
+    output lpm_order_t           space_alloc_free_order
+);
+
+  localparam int unsigned ORDERS = ORDER_MAX + 1;
+
+  typedef enum logic [2:0] {
+    OP_IDLE,
+    OP_ARRAY,
+    OP_ARRAY_WAIT,
+    OP_RESERVE,
+    OP_RESERVE_WAIT,
+    OP_UNDO,
+    OP_SETTLED,
+    OP_RELEASE
+  } state_e;
+
+  typedef logic [ADDRESS_W-1:0] base_t;
+
+  state_e state_q;
+  logic delete_q;
+  lpm_order_t order_q;
+  logic present_q;
+  lpm_order_t present_order_q;
+  logic need_reserve_q;
+  logic ok_q;
+  logic array_taken_q;
+  base_t array_base_q;
+  logic reserve_taken_q;
+  base_t reserve_base_q;
+  logic fallback_q;
+  logic can_fallback;
+
+  lpm_slot_e [ORDERS-1:0] slot_q;
+  base_t [ORDERS-1:0] slot_base_q;
+  logic [ORDERS-1:0][LPM_FREE_COUNT_W-1:0] count_q;
+  logic [LEAVES-1:0] private_q;
+
+  logic op_free;
+  base_t op_free_base;
+  lpm_order_t op_free_order;
+
+  lpm_slot_e [ORDERS-1:0] walk_slot;
+  base_t [ORDERS-1:0] walk_slot_base;
+  logic [ORDERS-1:0][LPM_FREE_COUNT_W-1:0] walk_count;
+  logic [1:0] walk_free;
+  base_t [1:0] walk_free_base;
+  lpm_order_t [1:0] walk_free_order;
+  lpm_order_t half;
+  base_t upper;
+  logic pending_q;
+  base_t pending_base_q;
+  lpm_order_t pending_order_q;
+  logic scan_q;
+  logic [ORDERS-1:0] unused_slot;
+  logic scan_free;
+  lpm_order_t scan_order;
+  logic idle_free;
+
+  // a delete that cannot have its new block uses the reserve block of the
+  // array's present order, trimmed to its lower half when the array shrinks
+  assign can_fallback = RESERVE && delete_q && present_q &&
+      slot_q[present_order_q] == SLOT_HELD &&
+      (order_q == present_order_q || order_q + 1'b1 == present_order_q);
+
+  // allocation steps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= OP_IDLE;
+      ok_q            <= 1'b0;
+      array_taken_q   <= 1'b0;
+      reserve_taken_q <= 1'b0;
+      fallback_q      <= 1'b0;
+    end else begin
+      case (state_q)
+        OP_IDLE: begin
+          if (update_space_start) begin
+            ok_q            <= !update_space_allocate;
+            array_taken_q   <= 1'b0;
+            reserve_taken_q <= 1'b0;
+            fallback_q      <= 1'b0;
+            state_q         <= update_space_allocate ? OP_ARRAY : OP_SETTLED;
+          end
+        end
+        OP_ARRAY: begin
+          if (alloc_space_ready) begin
+            state_q <= OP_ARRAY_WAIT;
+          end
+        end
+        OP_ARRAY_WAIT: begin
+          if (alloc_space_done) begin
+            array_taken_q <= alloc_space_ok;
+            if (alloc_space_ok && need_reserve_q) begin
+              state_q <= OP_RESERVE;
+            end else if (alloc_space_ok) begin
+              ok_q    <= 1'b1;
+              state_q <= OP_SETTLED;
+            end else begin
+              ok_q       <= can_fallback;
+              fallback_q <= can_fallback;
+              state_q    <= OP_SETTLED;
+            end
+          end
+        end
+        OP_RESERVE: begin
+          if (alloc_space_ready) begin
+            state_q <= OP_RESERVE_WAIT;
+          end
+        end
+        OP_RESERVE_WAIT: begin
+          if (alloc_space_done) begin
+            reserve_taken_q <= alloc_space_ok;
+            if (alloc_space_ok) begin
+              ok_q    <= 1'b1;
+              state_q <= OP_SETTLED;
+            end else if (can_fallback) begin
+              state_q <= OP_UNDO;
+            end else begin
+              state_q <= OP_SETTLED;
+            end
+          end
+        end
+        OP_UNDO: begin
+          if (alloc_space_free_ready) begin
+            array_taken_q <= 1'b0;
+            ok_q          <= 1'b1;
+            fallback_q    <= 1'b1;
+            state_q       <= OP_SETTLED;
+          end
+        end
+        OP_SETTLED: begin
+          if (update_space_keep) begin
+            state_q <= OP_IDLE;
+          end else if (update_space_release) begin
+            fallback_q <= 1'b0;
+            state_q    <= OP_RELEASE;
+          end
+        end
+        OP_RELEASE: begin
+          if (alloc_space_free_ready) begin
+            if (array_taken_q) begin
+              array_taken_q <= 1'b0;
+            end else if (reserve_taken_q) begin
+              reserve_taken_q <= 1'b0;
+            end else begin
+              state_q <= OP_IDLE;
+            end
+          end
+        end
+        default: state_q <= OP_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == OP_IDLE && update_space_start) begin
+      delete_q        <= update_space_delete;
+      order_q         <= update_space_order;
+      present_q       <= update_space_present;
+      present_order_q <= update_space_present_order;
+      need_reserve_q  <= RESERVE && slot_q[update_space_order] == SLOT_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == OP_ARRAY_WAIT && alloc_space_done) begin
+      array_base_q <= alloc_space_ok ? alloc_space_base : slot_base_q[present_order_q];
+    end else if (state_q == OP_UNDO && alloc_space_free_ready) begin
+      array_base_q <= slot_base_q[present_order_q];
+    end
+    if (state_q == OP_RESERVE_WAIT && alloc_space_done) begin
+      reserve_base_q <= alloc_space_base;
+    end
+  end
+
+  assign space_alloc_request = (state_q == OP_ARRAY || state_q == OP_RESERVE) && alloc_space_ready;
+  assign space_alloc_order = order_q;
+
+  assign space_update_settled = state_q == OP_SETTLED;
+  assign space_update_ok = ok_q;
+  assign space_update_base = array_base_q;
+  assign space_update_block_order = fallback_q ? present_order_q : order_q;
+  assign space_update_reserve = fallback_q;
+  assign space_update_trimmed = fallback_q && order_q != present_order_q;
+  assign space_update_ready = state_q == OP_IDLE && !pending_q && !scan_q && alloc_space_ready;
+
+  // blocks given back by the operation: the new block before a fallback, or
+  // everything it took when another memory failed
+  always_comb begin
+    op_free = 1'b0;
+    op_free_base = array_base_q;
+    op_free_order = order_q;
+    if (state_q == OP_UNDO) begin
+      op_free = 1'b1;
+    end else if (state_q == OP_RELEASE) begin
+      op_free = array_taken_q || reserve_taken_q;
+      if (!array_taken_q) begin
+        op_free_base = reserve_base_q;
+      end
+    end
+  end
+
+  // records: a sweep counts arrays in and out and refills the reserve from
+  // retired blocks, a rollback returns reserve blocks to their slots
+  assign half = update_space_allocated_order - 1'b1;
+  assign upper = update_space_allocated_base | (base_t'(1) << half);
+
+  always_comb begin
+    walk_slot = slot_q;
+    walk_slot_base = slot_base_q;
+    walk_count = count_q;
+    walk_free = '0;
+    walk_free_base = '0;
+    walk_free_order = '0;
+    if (update_space_sweep) begin
+      if (update_space_allocated) begin
+        walk_count[update_space_allocated_order-lpm_order_t'(update_space_allocated_trimmed)] =
+            walk_count[update_space_allocated_order-lpm_order_t'(update_space_allocated_trimmed)] +
+            1'b1;
+      end
+      if (update_space_retired) begin
+        walk_count[update_space_retired_order] = walk_count[update_space_retired_order] - 1'b1;
+        if (RESERVE && walk_slot[update_space_retired_order] != SLOT_HELD) begin
+          walk_slot[update_space_retired_order] = SLOT_HELD;
+          walk_slot_base[update_space_retired_order] = update_space_retired_base;
+        end else begin
+          walk_free[0] = 1'b1;
+          walk_free_base[0] = update_space_retired_base;
+          walk_free_order[0] = update_space_retired_order;
+        end
+      end
+      if (update_space_allocated && update_space_allocated_trimmed) begin
+        if (walk_slot[half] != SLOT_HELD) begin
+          walk_slot[half] = SLOT_HELD;
+          walk_slot_base[half] = upper;
+        end else begin
+          walk_free[1] = 1'b1;
+          walk_free_base[1] = upper;
+          walk_free_order[1] = half;
+        end
+      end
+    end else if (update_space_allocated) begin
+      if (update_space_allocated_reserve) begin
+        walk_slot[update_space_allocated_order] = SLOT_HELD;
+      end else begin
+        walk_free[0] = 1'b1;
+        walk_free_base[0] = update_space_allocated_base;
+        walk_free_order[0] = update_space_allocated_order;
+      end
+    end
+  end
+
+  assign space_update_walk_ready = state_q == OP_IDLE && alloc_space_free_ready && !pending_q &&
+      !scan_q;
+
+  // a record that frees two blocks of one memory leaves the second pending
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (update_space_walk) begin
+      pending_q <= walk_free[0] && walk_free[1];
+    end else if (idle_free) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_space_walk) begin
+      pending_base_q  <= walk_free_base[1];
+      pending_order_q <= walk_free_order[1];
+    end
+  end
+
+  // end of a walk: give back the reserve block of every order without arrays
+  always_comb begin
+    scan_free  = 1'b0;
+    scan_order = '0;
+    for (int o = ORDERS - 1; o >= 0; o--) begin
+      unused_slot[o] = slot_q[o] == SLOT_HELD && count_q[o] == '0;
+      if (unused_slot[o]) begin
+        scan_free  = 1'b1;
+        scan_order = lpm_order_t'(o);
+      end
+    end
+  end
+
+  assign idle_free = state_q == OP_IDLE && alloc_space_free_ready && (pending_q || scan_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q <= 1'b0;
+    end else if (update_space_walk_end) begin
+      scan_q <= RESERVE;
+    end else if (idle_free && !pending_q && !scan_free) begin
+      scan_q <= 1'b0;
+    end
+  end
+
+  // slots and counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q  <= '{default: SLOT_NONE};
+      count_q <= '0;
+    end else if (update_space_walk) begin
+      slot_q  <= walk_slot;
+      count_q <= walk_count;
+    end else if (state_q == OP_SETTLED && update_space_keep) begin
+      if (reserve_taken_q) begin
+        slot_q[order_q] <= SLOT_HELD;
+      end
+      if (fallback_q) begin
+        slot_q[present_order_q] <= SLOT_TAKEN;
+      end
+    end else if (idle_free && !pending_q && scan_free) begin
+      slot_q[scan_order] <= SLOT_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_space_walk) begin
+      slot_base_q <= walk_slot_base;
+    end else if (state_q == OP_SETTLED && update_space_keep && reserve_taken_q) begin
+      slot_base_q[order_q] <= reserve_base_q;
+    end
+  end
+
+  // frees of all sources; they never meet in one cycle
+  always_comb begin
+    space_alloc_free       = 1'b0;
+    space_alloc_free_base  = op_free_base;
+    space_alloc_free_order = op_free_order;
+    if (op_free && alloc_space_free_ready) begin
+      space_alloc_free = 1'b1;
+    end else if (update_space_walk && (walk_free[0] || walk_free[1])) begin
+      space_alloc_free       = 1'b1;
+      space_alloc_free_base  = walk_free[0] ? walk_free_base[0] : walk_free_base[1];
+      space_alloc_free_order = walk_free[0] ? walk_free_order[0] : walk_free_order[1];
+    end else if (idle_free && pending_q) begin
+      space_alloc_free       = 1'b1;
+      space_alloc_free_base  = pending_base_q;
+      space_alloc_free_order = pending_order_q;
+    end else if (idle_free && scan_free) begin
+      space_alloc_free       = 1'b1;
+      space_alloc_free_base  = slot_base_q[scan_order];
+      space_alloc_free_order = scan_order;
+    end
+  end
+
+  // private marks at the base of each block an operation took for an array
+  /* verilator lint_off WIDTHCONCAT */
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      private_q <= '0;
+    end else if (update_space_walk_end) begin
+      private_q <= '0;
+    end else if (state_q == OP_SETTLED && update_space_keep && (array_taken_q || fallback_q)) begin
+      private_q[array_base_q] <= 1'b1;
+    end
+  end
+  /* verilator lint_on WIDTHCONCAT */
+
+  always_ff @(posedge clk) begin
+    space_update_private <= private_q[update_space_query_base];
+  end
+
+endmodule

@@ -38,14 +38,29 @@ module dmt_lpm_checker
     input logic [LPM_FREE_COUNT_W-1:0]                       lpm_upd_free_results,
 
     // allocator events inside the update unit
+    input logic                [LPM_LEVELS:0] alloc_request,
+    input logic                [LPM_LEVELS:0] alloc_ready,
     input logic                [LPM_LEVELS:0] alloc_done,
     input logic                [LPM_LEVELS:0] alloc_ok,
     input lpm_result_address_t [LPM_LEVELS:0] alloc_base,
-    input lpm_order_t          [LPM_LEVELS:0] allocate_order_q,
-    input logic                [LPM_LEVELS:0] free_q,
-    input lpm_result_address_t [LPM_LEVELS:0] free_base_q,
-    input lpm_order_t          [LPM_LEVELS:0] free_order_q,
-    input logic                               private_clear
+    input lpm_order_t          [LPM_LEVELS:0] alloc_order,
+    input logic                [LPM_LEVELS:0] alloc_free_ready,
+    input logic                [LPM_LEVELS:0] alloc_free,
+    input lpm_result_address_t [LPM_LEVELS:0] alloc_free_base,
+    input lpm_order_t          [LPM_LEVELS:0] alloc_free_order,
+
+    // blocks an operation keeps for its arrays, and their private marks
+    input logic                               space_start,
+    input logic                               space_keep,
+    input logic                [LPM_LEVELS:0] job_q,
+    input logic                [LPM_LEVELS:0] allocate_q,
+    input logic                [LPM_LEVELS:0] retire_q,
+    input lpm_result_address_t [LPM_LEVELS:0] space_base,
+    input lpm_order_t          [LPM_LEVELS:0] space_block_order,
+    input logic                [LPM_LEVELS:0] space_trimmed,
+    input logic                [LPM_LEVELS:0] space_private,
+    input lpm_result_address_t [LPM_LEVELS:0] query_base,
+    input logic                               walk_end
 );
 
   localparam int unsigned MEMORIES = LPM_LEVELS + 1;
@@ -58,12 +73,16 @@ module dmt_lpm_checker
     return (memory == 0) ? LPM_LEVEL0_NODES : LPM_LEVEL_NODES;
   endfunction
 
-  // shadow of every allocator: free leaves and leaves of private blocks
+  // shadow of every allocator: free leaves, and leaves of the arrays the open
+  // bundle placed
   logic                [LPM_RESULTS-1:0] shadow_free       [MEMORIES];
   logic                [LPM_RESULTS-1:0] shadow_private    [MEMORIES];
   int unsigned                           shadow_count      [MEMORIES];
 
   logic                [   MEMORIES-1:0] allocate_event;
+  logic                [   MEMORIES-1:0] keep_event;
+  logic                [   MEMORIES-1:0] private_match;
+  int unsigned                           keep_size         [MEMORIES];
   logic                [   MEMORIES-1:0] allocate_clean;
   logic                [   MEMORIES-1:0] allocate_in_range;
   logic                [   MEMORIES-1:0] free_clean;
@@ -78,12 +97,20 @@ module dmt_lpm_checker
   int unsigned                           busy_cycles_q;
 
   assign allocate_event = alloc_done & alloc_ok;
+  assign keep_event = space_keep ? allocate_q : '0;
+
+  always_comb begin
+    for (int m = 0; m < MEMORIES; m++) begin
+      keep_size[m] = 1 << (space_block_order[m] - lpm_order_t'(space_trimmed[m]));
+      private_match[m] = space_private[m] == shadow_private[m][query_base[m]];
+    end
+  end
 
   always_comb begin
     for (int m = 0; m < MEMORIES; m++) begin
       int unsigned size;
       allocate_clean[m] = 1'b1;
-      size = 1 << allocate_order_q[m];
+      size = 1 << alloc_order[m];
       allocate_in_range[m] = int'(alloc_base[m]) + size <= memory_leaves(m) &&
           (int'(alloc_base[m]) % size) == 0;
       for (int i = 0; i < 512; i++) begin
@@ -92,12 +119,12 @@ module dmt_lpm_checker
         end
       end
       free_clean[m] = 1'b1;
-      size = 1 << free_order_q[m];
-      free_in_range[m] = int'(free_base_q[m]) + size <= memory_leaves(m) &&
-          (int'(free_base_q[m]) % size) == 0;
+      size = 1 << alloc_free_order[m];
+      free_in_range[m] = int'(alloc_free_base[m]) + size <= memory_leaves(m) &&
+          (int'(alloc_free_base[m]) % size) == 0;
       for (int i = 0; i < 512; i++) begin
-        if (i < size && int'(free_base_q[m]) + i < LPM_RESULTS) begin
-          free_clean[m] &= !shadow_free[m][int'(free_base_q[m])+i];
+        if (i < size && int'(alloc_free_base[m]) + i < LPM_RESULTS) begin
+          free_clean[m] &= !shadow_free[m][int'(alloc_free_base[m])+i];
         end
       end
     end
@@ -114,24 +141,24 @@ module dmt_lpm_checker
       for (int m = 0; m < MEMORIES; m++) begin
         int unsigned count;
         count = shadow_count[m];
-        if (private_clear) begin
+        if (walk_end) begin
           shadow_private[m] <= '0;
+        end else if (keep_event[m]) begin
+          for (int i = 0; i < keep_size[m]; i++) begin
+            shadow_private[m][int'(space_base[m])+i] <= 1'b1;
+          end
         end
         if (allocate_event[m]) begin
-          for (int i = 0; i < (1 << allocate_order_q[m]); i++) begin
+          for (int i = 0; i < (1 << alloc_order[m]); i++) begin
             shadow_free[m][int'(alloc_base[m])+i] <= 1'b0;
-            shadow_private[m][int'(alloc_base[m])+i] <= 1'b1;
           end
-          count = count - (1 << allocate_order_q[m]);
+          count = count - (1 << alloc_order[m]);
         end
-        if (free_q[m]) begin
-          for (int i = 0; i < (1 << free_order_q[m]); i++) begin
-            shadow_free[m][int'(free_base_q[m])+i] <= 1'b1;
-            if (!private_clear) begin
-              shadow_private[m][int'(free_base_q[m])+i] <= 1'b0;
-            end
+        if (alloc_free[m]) begin
+          for (int i = 0; i < (1 << alloc_free_order[m]); i++) begin
+            shadow_free[m][int'(alloc_free_base[m])+i] <= 1'b1;
           end
-          count = count + (1 << free_order_q[m]);
+          count = count + (1 << alloc_free_order[m]);
         end
         shadow_count[m] <= count;
       end
@@ -148,7 +175,8 @@ module dmt_lpm_checker
             !upd_lpm_result_req.write;
         write_address[m] = upd_lpm_result_req.address;
         response[m] = lpm_upd_result_rsp_valid;
-        count_match[m] = int'(lpm_upd_free_results) == shadow_count[m];
+        count_match[m] = int'(lpm_upd_free_results) == shadow_count[m] -
+            (allocate_event[m] ? 1 << alloc_order[m] : 0);
       end else begin
         write_event[m] = upd_lpm_node_req_valid[m] && lpm_upd_node_req_ready[m] &&
             upd_lpm_node_req[m].write;
@@ -156,7 +184,8 @@ module dmt_lpm_checker
             !upd_lpm_node_req[m].write;
         write_address[m] = LPM_RESULT_ADDRESS_W'(upd_lpm_node_req[m].address);
         response[m] = lpm_upd_node_rsp_valid[m];
-        count_match[m] = int'(lpm_upd_free_nodes[m]) == shadow_count[m];
+        count_match[m] = int'(lpm_upd_free_nodes[m]) == shadow_count[m] -
+            (allocate_event[m] ? 1 << alloc_order[m] : 0);
       end
       write_private[m] = shadow_private[m][write_address[m]];
     end
@@ -243,7 +272,30 @@ module dmt_lpm_checker
     assert property (allocate_event[m] |-> allocate_clean[m] && allocate_in_range[m]);
 
     a_free_once :
-    assert property (free_q[m] |-> free_clean[m] && free_in_range[m]);
+    assert property (alloc_free[m] |-> free_clean[m] && free_in_range[m]);
+
+    a_request_ready :
+    assert property (alloc_request[m] |-> alloc_ready[m]);
+
+    a_free_ready :
+    assert property (alloc_free[m] |-> alloc_free_ready[m]);
+
+    a_free_not_in_allocation :
+    assert property (alloc_request[m] |-> !alloc_free[m]);
+
+    a_done_in_time :
+    assert property (alloc_request[m] |-> ##[1:LPM_ALLOC_CYCLES] alloc_done[m]);
+
+    a_keep_allocated :
+    assert property (keep_event[m] |-> !shadow_free[m][space_base[m]]);
+
+    // an array is edited in place exactly when this bundle placed it
+    a_private_mark :
+    assert property (space_start && (retire_q[m] || (job_q[m] && !allocate_q[m])) |->
+        private_match[m]);
+
+    a_edit_private :
+    assert property (space_start && job_q[m] && !allocate_q[m] |-> space_private[m]);
 
     a_free_count :
     assert property (count_match[m]);
@@ -258,7 +310,7 @@ module dmt_lpm_checker
     cover property (allocate_event[m]);
 
     c_free :
-    cover property (free_q[m]);
+    cover property (alloc_free[m]);
   end
 
   c_no_resources :
@@ -290,12 +342,25 @@ bind dmt_lpm_update dmt_lpm_checker u_dmt_lpm_checker (
     .upd_lpm_root_write      (upd_lpm_root_write),
     .lpm_upd_free_nodes      (lpm_upd_free_nodes),
     .lpm_upd_free_results    (lpm_upd_free_results),
+    .alloc_request           (alloc_request),
+    .alloc_ready             (alloc_ready),
     .alloc_done              (alloc_done),
     .alloc_ok                (alloc_ok),
     .alloc_base              (alloc_base),
-    .allocate_order_q        (allocate_order_q),
-    .free_q                  (free_q),
-    .free_base_q             (free_base_q),
-    .free_order_q            (free_order_q),
-    .private_clear           (private_clear)
+    .alloc_order             (alloc_order),
+    .alloc_free_ready        (alloc_free_ready),
+    .alloc_free              (alloc_free),
+    .alloc_free_base         (alloc_free_base),
+    .alloc_free_order        (alloc_free_order),
+    .space_start             (space_start),
+    .space_keep              (space_keep),
+    .job_q                   (job_q),
+    .allocate_q              (allocate_q),
+    .retire_q                (retire_q),
+    .space_base              (space_base),
+    .space_block_order       (space_block_order),
+    .space_trimmed           (space_trimmed),
+    .space_private           (space_private),
+    .query_base              (query_base),
+    .walk_end                (walk_end)
 );

@@ -8,6 +8,8 @@ module tb_lpm;
   localparam int unsigned WATCHDOG_CYCLES = 30_000_000;
   localparam int unsigned PIPE = LPM_LOOKUP_CYCLES + 1;
   localparam int unsigned DRAIN = 40;
+  // reserve blocks of unused sizes are freed after the walk, at most two cycles each
+  localparam int unsigned SETTLE = 2 * (LPM_RESULT_ORDER_MAX + 2);
   localparam int unsigned MEMORIES = LPM_LEVELS + 1;
 
   typedef bit [LPM_LENGTH_W+LPM_ADDRESS_W-1:0] route_key_t;
@@ -397,7 +399,7 @@ module tb_lpm;
     bundle_lpm_discard <= 1'b1;
     @(posedge clk);
     bundle_lpm_discard <= 1'b0;
-    @(posedge clk);
+    wait_cycles(SETTLE);
     new_set = committed;
     new_routes = committed_routes;
     log_records.delete();
@@ -415,7 +417,7 @@ module tb_lpm;
       bundle_lpm_flip <= 1'b1;
       @(posedge clk);
       bundle_lpm_flip <= 1'b0;
-      @(posedge clk);
+      wait_cycles(SETTLE);
       sweeps++;
     end
     bundle_open = 1'b0;
@@ -515,6 +517,7 @@ module tb_lpm;
     int unsigned children[node_key_t];
     int unsigned results[node_key_t];
     bit nodes[node_key_t];
+    bit sizes[MEMORIES][int unsigned];
     route_key_t key;
     foreach (used[m]) used[m] = 0;
     for (int unsigned r = 0; r < LPM_ROOTS; r++) begin
@@ -551,9 +554,15 @@ module tb_lpm;
     end
     foreach (children[node]) begin
       used[node[LPM_ADDRESS_W+:LPM_LEVEL_W]+1] += block_size(children[node]);
+      sizes[node[LPM_ADDRESS_W+:LPM_LEVEL_W]+1][block_size(children[node])] = 1'b1;
     end
     foreach (results[node]) begin
       used[LPM_LEVELS] += block_size(results[node]);
+      sizes[LPM_LEVELS][block_size(results[node])] = 1'b1;
+    end
+    // one reserve block of every size the committed set uses, except at level 0
+    for (int unsigned m = 1; m < MEMORIES; m++) begin
+      foreach (sizes[m][size]) used[m] += size;
     end
   endtask
 
@@ -848,7 +857,7 @@ module tb_lpm;
     end
   endtask
 
-  // level 0 runs out part way through a bundle that touches every root
+  // level 2 runs out part way through a bundle that touches every root
   task automatic phase_exhaust();
     status_e status;
     route_t route;
@@ -879,26 +888,29 @@ module tb_lpm;
     end
     for (int unsigned m = 0; m < MEMORIES; m++) free_before[m] = free_of(m);
 
-    // a second route under every root copies every level 0 node
+    // two more /24s under every root grow each level 2 array to four nodes
+    // and leave a block of two as garbage, so level 2 runs out part way
     bundle_open_task();
     done_roots = 0;
     for (int unsigned r = 0; r < LPM_ROOTS && !bundle_failed; r++) begin
-      route.vrf = r / 2;
-      route.family = r % 2;
-      route.length = 24;
-      route.prefix = {8'(r), 8'(r >> 8), 8'd2, 40'd0};
-      add_route(route, status);
-      if (status == STATUS_OK) done_roots++;
+      for (int unsigned third = 2; third < 4 && !bundle_failed; third++) begin
+        route.vrf = r / 2;
+        route.family = r % 2;
+        route.length = 24;
+        route.prefix = {8'(r), 8'(third), 8'd1, 40'd0};
+        add_route(route, status);
+      end
+      if (!bundle_failed) done_roots++;
     end
     if (status != STATUS_NO_RESOURCES) begin
       errors++;
-      $error("level 0 exhaustion: last status %s after %0d roots", status.name(), done_roots);
+      $error("level 2 exhaustion: last status %s after %0d roots", status.name(), done_roots);
     end
-    // the reserve of level 0 is one node: 512 old nodes, 511 copies
-    if (done_roots != LPM_LEVEL0_NODES - LPM_ROOTS - 1) begin
+    // level 2 has 2,048 - 512 - 1 free nodes, and each root takes 4 + 2 of them
+    // besides the two new reserve blocks
+    if (done_roots == 0 || done_roots > (LPM_LEVEL_NODES - LPM_ROOTS - 1 - 6) / 6) begin
       errors++;
-      $error("level 0 exhaustion after %0d roots, expected %0d", done_roots,
-             LPM_LEVEL0_NODES - LPM_ROOTS - 1);
+      $error("level 2 exhaustion after %0d roots", done_roots);
     end
     bundle_commit();
     for (int unsigned m = 0; m < MEMORIES; m++) begin
@@ -908,7 +920,7 @@ module tb_lpm;
                free_before[m]);
       end
     end
-    $display("exhaust: level 0 ran out after %0d of %0d roots, free state restored", done_roots,
+    $display("exhaust: level 2 ran out after %0d of %0d roots, free state restored", done_roots,
              LPM_ROOTS);
 
     // an abort after several route operations restores the free state too

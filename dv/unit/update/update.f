@@ -19,6 +19,7 @@ rtl/dmt_acl_slot_check.sv
 rtl/dmt_acl_update.sv
 rtl/dmt_lpm_level.sv
 rtl/dmt_lpm_engine.sv
+rtl/dmt_buddy_bitmap.sv
 rtl/dmt_buddy_alloc.sv
 rtl/dmt_lpm_cow.sv
 rtl/dmt_lpm_walk.sv
@@ -34,6 +35,7 @@ rtl/checkers/dmt_acl_checker.sv
 rtl/checkers/dmt_acl_update_checker.sv
 rtl/checkers/dmt_lpm_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
+rtl/checkers/dmt_buddy_checker.sv
 -f dv/models.f
 rtl/checkers/dmt_update_checker.sv
 dv/unit/update/upd_bundle_model.sv

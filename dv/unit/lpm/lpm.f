@@ -13,6 +13,7 @@ rtl/dmt_lpm_copy.sv
 rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/checkers/dmt_lpm_checker.sv
+rtl/checkers/dmt_lpm_space_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
 rtl/checkers/dmt_buddy_checker.sv
 -f dv/models.f

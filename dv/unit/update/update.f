@@ -34,6 +34,7 @@ rtl/checkers/dmt_em_checker.sv
 rtl/checkers/dmt_acl_checker.sv
 rtl/checkers/dmt_acl_update_checker.sv
 rtl/checkers/dmt_lpm_checker.sv
+rtl/checkers/dmt_lpm_space_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
 rtl/checkers/dmt_buddy_checker.sv
 -f dv/models.f

@@ -13,6 +13,7 @@ module dmt_lpm_update
     input  command_t    upd_lpm_command,
     input  logic        upd_lpm_log_full,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic        lpm_upd_idle,
     output logic        lpm_upd_done,
     output status_e     lpm_upd_status,
     output logic        lpm_upd_log_append,
@@ -342,6 +343,7 @@ module dmt_lpm_update
     end
   end
 
+  assign lpm_upd_idle = state_q == UPDATE_IDLE;
   assign lpm_upd_done = state_q == UPDATE_FINISH;
   assign lpm_upd_status = status_q;
   assign lpm_upd_log_append = lpm_upd_done && status_q == STATUS_OK;

@@ -186,6 +186,10 @@ module dmt_update_engine
   log_record_t                                                  lpmupd_command_log_record;
   logic                                                         bundle_lpmupd_walk_valid;
   logic                                                         lpmupd_walk_ready;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                         lpmupd_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                         lpmupd_bundle_walk_ready;
   logic            [LPM_ROUTE_COUNT_W-1:0]                      lpmupd_route_count;
 
@@ -378,6 +382,7 @@ module dmt_update_engine
       .upd_lpm_start           (command_lpmupd_start),
       .upd_lpm_command         (command_lpmupd_command),
       .upd_lpm_log_full        (command_lpmupd_log_full),
+      .lpm_upd_idle            (lpmupd_idle),
       .lpm_upd_done            (lpmupd_command_done),
       .lpm_upd_status          (lpmupd_command_status),
       .lpm_upd_log_append      (lpmupd_command_log_append),

@@ -49,6 +49,7 @@ module tb_lpm;
   logic                                                            upd_lpm_start;
   command_t                                                        upd_lpm_command;
   logic                                                            upd_lpm_log_full;
+  logic                                                            lpm_upd_idle;
   logic                                                            lpm_upd_done;
   status_e                                                         lpm_upd_status;
   logic                                                            lpm_upd_log_append;
@@ -101,6 +102,7 @@ module tb_lpm;
       .upd_lpm_start           (upd_lpm_start),
       .upd_lpm_command         (upd_lpm_command),
       .upd_lpm_log_full        (upd_lpm_log_full),
+      .lpm_upd_idle            (lpm_upd_idle),
       .lpm_upd_done            (lpm_upd_done),
       .lpm_upd_status          (lpm_upd_status),
       .lpm_upd_log_append      (lpm_upd_log_append),
@@ -165,6 +167,9 @@ module tb_lpm;
   int unsigned     capacity_routes_v6;
   int unsigned     sweeps;
   int unsigned     rollbacks;
+  int unsigned     reserve_takes;
+  int unsigned     trimmed_takes;
+  lpm_blocks_t     last_blocks;
 
   function automatic int unsigned length_max(bit family);
     return family ? LPM_IPV6_LENGTH_MAX : LPM_IPV4_LENGTH_MAX;
@@ -357,6 +362,9 @@ module tb_lpm;
     status = lpm_upd_status;
     if (lpm_upd_log_append) begin
       log_records.push_back(lpm_upd_log_record);
+      last_blocks = lpm_blocks_t'(lpm_upd_log_record.entry.key[LPM_BLOCKS_W-1:0]);
+      if (last_blocks.allocated_reserve != '0) reserve_takes++;
+      if (last_blocks.allocated_trimmed != '0) trimmed_takes++;
     end
     if ((status == STATUS_OK) != lpm_upd_log_append) begin
       errors++;
@@ -826,6 +834,24 @@ module tb_lpm;
     force_log_full = 1'b0;
     bundle_abort();
     wait_cycles(200);
+
+    // a result array copied into a private block and then outgrowing it: the
+    // rollback and the sweep each free both blocks once
+    bundle_open_task();
+    route = '{vrf: 6, family: 0, length: 24, prefix: 64'h0a14_0100_0000_0000};
+    add_route(route, status);
+    bundle_commit();
+    for (int unsigned closing = 0; closing < 2; closing++) begin
+      bundle_open_task();
+      for (int unsigned x = 2; x < 4; x++) begin
+        route.prefix = {8'h0a, 8'h14, 8'(x), 40'd0};
+        add_route(route, status);
+        expect_status(status, STATUS_OK, "outgrown private array");
+      end
+      if (closing == 0) bundle_abort();
+      else bundle_commit();
+    end
+    wait_cycles(200);
   endtask
 
   // random bundles over many VRFs and both families, some aborted
@@ -1091,6 +1117,111 @@ module tb_lpm;
     end
   endtask
 
+  // one bundle of 512 deep routes over 16 VRFs, from an empty table: the
+  // child arrays of the 32 roots grow through every size up to 32 nodes
+  task automatic phase_deep();
+    status_e status;
+    route_t route;
+    int unsigned failures;
+    string text;
+    delete_all("deep start");
+    use_roots(16);
+    failures = 0;
+    bundle_open_task();
+    for (int unsigned i = 0; i < 512 && !bundle_failed; i++) begin
+      route.vrf = i % 16;
+      route.family = i % 3 != 0;
+      route.length = route.family ? 64 : 32;
+      route.prefix = {$urandom, $urandom} & prefix_mask(route.length);
+      add_route(route, status);
+      if (status != STATUS_OK) begin
+        failures++;
+        $error("deep route %0d of the bundle: %s", i, status.name());
+      end
+    end
+    text = "";
+    for (int unsigned m = 0; m < MEMORIES; m++) text = {text, $sformatf(" %0d", free_of(m))};
+    $display("deep: 512 adds in one bundle, %0d failed, free before the sweep:%s", failures, text);
+    bundle_commit();
+    text = "";
+    for (int unsigned m = 0; m < MEMORIES; m++) text = {text, $sformatf(" %0d", free_of(m))};
+    $display("deep: free after the sweep:%s", text);
+  endtask
+
+  // four /16s under every root fill level 1 with child arrays of four; lone
+  // deletes then shrink an array within its size and across it
+  task automatic phase_reserve();
+    status_e status;
+    route_t route;
+    int unsigned roots_full;
+    bit single;
+    delete_all("reserve start");
+    use_roots(LPM_VRFS);
+    roots_full = 0;
+    single = 1'b0;
+    for (int unsigned r = 0; r < LPM_ROOTS; r++) begin
+      if (!single) bundle_open_task();
+      for (int unsigned c = 0; c < 4;) begin
+        route.vrf = r / 2;
+        route.family = r % 2;
+        route.length = 16;
+        route.prefix = {8'(c), 8'd1, 48'd0};
+        if (single) bundle_open_task();
+        add_route(route, status);
+        if (single) bundle_commit();
+        // near the end every add gets a bundle of its own, to fill the last nodes
+        if (!single && status == STATUS_NO_RESOURCES) begin
+          single = 1'b1;
+          bundle_commit();
+          c = 0;
+        end else begin
+          c++;
+        end
+      end
+      if (!single) bundle_commit();
+      if (new_set[r].num() == 4) roots_full++;
+    end
+    $display("reserve: %0d roots hold four /16s, %0d nodes of level 1 free", roots_full,
+             free_of(1));
+
+    for (int unsigned i = 0; i < 8; i++) begin
+      int unsigned r;
+      int unsigned free_before;
+      do r = $urandom_range(LPM_ROOTS - 1, 0); while (new_set[r].num() != 4);
+      route.vrf = r / 2;
+      route.family = r % 2;
+      route.length = 16;
+      for (int unsigned c = 0; c < 2; c++) begin
+        route.prefix = {8'(c), 8'd1, 48'd0};
+        free_before = free_of(1);
+        bundle_open_task();
+        delete_route(route, status);
+        expect_status(status, STATUS_OK, "lone delete with level 1 full");
+        // with no free block of the array's new size the reserve must serve
+        if (status == STATUS_OK && free_before < (c == 0 ? 4 : 2) &&
+            !last_blocks.allocated_reserve[1]) begin
+          errors++;
+          $error("lone delete with %0d nodes free took no reserve block", free_before);
+        end
+        if (status == STATUS_OK && c == 1 && last_blocks.allocated_reserve[1] &&
+            !last_blocks.allocated_trimmed[1]) begin
+          errors++;
+          $error("a child array of two placed in a reserve block of four is not trimmed");
+        end
+        bundle_commit();
+      end
+      // put the routes back, each in a bundle of its own
+      for (int unsigned c = 0; c < 2; c++) begin
+        route.prefix = {8'(c), 8'd1, 48'd0};
+        bundle_open_task();
+        add_route(route, status);
+        bundle_commit();
+      end
+    end
+    $display("reserve: %0d operations took a reserve block, %0d of them trimmed", reserve_takes,
+             trimmed_takes);
+  endtask
+
   // ------------------------------------------------------------------
   // run
   // ------------------------------------------------------------------
@@ -1153,6 +1284,9 @@ module tb_lpm;
     if (has_phase(phases, "random")) phase_random(120, 64);
     if (has_phase(phases, "exhaust")) phase_exhaust();
     if (has_phase(phases, "churn")) phase_churn();
+    if (has_phase(phases, "churn") || has_phase(phases, "deep")) phase_deep();
+    // a full level 1 is where the reserve serves lone deletes
+    if (has_phase(phases, "exhaust") || has_phase(phases, "reserve")) phase_reserve();
     // the fill runs long, so fewer keys are checked meanwhile
     lookup_percent = 10;
     if (has_phase(phases, "capacity") || has_phase(phases, "capacity4")) phase_capacity(1'b0);

@@ -427,24 +427,27 @@ sets, less garbage in each memory than the final size of the arrays it grew.
 Each memory of levels 1 to 7 and the result memory keeps a reserve of one
 block of every size at which the committed set holds an array. Level 0 keeps
 no reserve, because 512 roots and one copy of each fit its 1,024 nodes. An add
-never uses a reserve block. An add or a delete that creates the first array
-of a size must set that size's reserve block aside from the free blocks too,
-and otherwise fails with NO_RESOURCES. A delete places every array it changes
-in the smallest block that holds it. When that block, or the reserve block
-that its size would need, is not free, it places the array in the reserve
-block of the array's present size instead, and the sweep refills the reserve
-from the block the delete retired. A bundle whose only route operation is one
-ROUTE_DELETE of a present route therefore completes OK after any history. A
-bundle of several route operations may fail with NO_RESOURCES and then leaves
-nothing visible. The reserve takes at most 511 nodes of each level memory and
-1,023 results, and these count against the sizes above.
+never uses a reserve block. An add or a delete that creates the first array of
+a size must set that size's reserve block aside from the free blocks too, and
+otherwise fails with NO_RESOURCES. A delete places every array it changes in
+the smallest block that holds it. When that block, or the reserve block that
+its size would need, is not free, it places the array in the reserve block of
+the array's present size instead, and the sweep refills the reserve from the
+block the delete retired. An array that has shrunk to half that size takes the
+lower half of the reserve block, and the sweep keeps the upper half as the
+reserve block of the smaller size or frees it. A bundle whose only route
+operation is one ROUTE_DELETE of a present route therefore completes OK after
+any history. A bundle of several route operations may fail with NO_RESOURCES
+and then leaves nothing visible. The reserve takes at most 511 nodes of each
+level memory and 1,023 results, and these count against the sizes above.
 
 ``LPM_FREE_NODES(l)`` and ``LPM_FREE_RESULTS`` count the nodes and results in
 free blocks. Blocks of arrays in either set, blocks waiting for the sweep and
 reserve blocks are not free. The counts change when a route operation
-completes OK and while a sweep or rollback runs, and a failed route operation
-leaves them unchanged. After the rollback of a bundle they are back at their
-values before the bundle opened.
+completes OK, while a sweep or rollback runs and in the 24 cycles after it,
+when the reserve blocks of sizes the committed set no longer holds are freed.
+A failed route operation leaves them unchanged. After the rollback of a bundle
+they are back at their values before the bundle opened.
 
 Registers
 ---------

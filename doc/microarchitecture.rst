@@ -211,9 +211,9 @@ RECORD_ACL     ``em_table`` 0 for table 1 and 1 for table 5, ``bucket``
                an empty one
 RECORD_ROUTE   ``entry`` lists the blocks the route operation allocated and
                retired, at most one of each per level memory and one of
-               each in the result memory; the walk hands them to the
-               allocators, which free the retired ones after a sweep and
-               the allocated ones after a rollback
+               each in the result memory; the walk hands them to the route
+               sub-unit, which gives back the retired ones after a sweep
+               and the allocated ones after a rollback
 =============  ==========================================================
 
 Route table
@@ -221,8 +221,8 @@ Route table
 
 The route table (table 3) is built from ``dmt_lpm_engine``, which holds the
 roots, the eight level memories, the result memory and the lookup pipeline,
-and ``dmt_lpm_update``, the route sub-unit of the update engine. Their shared
-types are in ``dmt_lpm_pkg``.
+and ``dmt_lpm_update``, the route sub-unit of the update engine, with its own
+sub-units. Their shared types are in ``dmt_lpm_pkg``.
 
 Nodes and roots
 ~~~~~~~~~~~~~~~
@@ -294,10 +294,30 @@ new route may add a chain of new nodes, and a delete removes a node that is
 left empty (no internal and no external bit) from its parent, up to the root.
 Every array that changes is edited in place when it is private and keeps its
 size, and is otherwise copied into a new block, which changes its parent's
-child base and carries the change one level up. A private block is one
-allocated since the last flip or discard (a private bit per block base, in
-flops). A level 0 block that is copied or removed sets the root's pending
-pointer and its dirty bit.
+child base and carries the change one level up. A private block is one that
+an operation of the open bundle took for an array. A level 0 block that is
+copied or removed sets the root's pending pointer and its dirty bit.
+
+``dmt_lpm_update`` decodes the command, sequences the steps and builds the
+log record. Its sub-units follow the steps.
+
+=================  ===================================================================
+module             contents
+=================  ===================================================================
+dmt_lpm_walk       root choice, one node read per level, and the rank of the child bit
+                   or the internal bit in three cycles (bitmap, 64-bit chunk counts,
+                   sum); it keeps the path nodes, array bases, counts and ranks
+dmt_lpm_plan       the blocks to copy, allocate and retire per memory (combinational)
+dmt_lpm_space      one per memory: the allocation sequence of an operation, the reserve
+                   slots, the array counts, the private bits and the frees of the walk;
+                   it drives that memory's ``dmt_buddy_alloc``
+dmt_lpm_copy       the new path nodes, the node reads of the walk, the copy jobs (one
+                   ``dmt_lpm_cow`` per memory) and the root write
+=================  ===================================================================
+
+The block sizes are not stored in the trie. An array of n entries always sits
+in a block of the smallest order that holds n, which every later operation
+derives from n.
 
 Trie free space
 ~~~~~~~~~~~~~~~
@@ -351,39 +371,95 @@ bound checker flags.
 Reserve and private blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The route sub-unit keeps, for each memory of levels 1 to 7 and the result
-memory, one reserve slot per order (a base and a state: none, held or taken)
-and a count per order of the arrays of the committed set. An add or delete
-that allocates an array of an order whose slot is empty allocates a second
-block of that order into the slot. A delete whose allocation fails, or whose
-second allocation fails, takes the held reserve block of the array's present
-order instead, and the slot becomes taken. The record marks that block as
-coming from the reserve. The sweep counts each record's allocated array in
-and its retired array out, and returns a retired block to a taken slot of its
-order instead of freeing it. The rollback returns a block that came from the
-reserve to its slot and frees the others. At the end of either walk every
-held slot whose order has no array in the committed set is freed, one per
-cycle, before the next operation starts.
+Each ``dmt_lpm_space`` of levels 1 to 7 and of the result memory keeps one
+reserve slot per order, with a base and a state (none, held or taken), and a
+count per order of the arrays of the committed set. Level 0 has neither.
 
-A private bit per block base, in flops, marks the blocks allocated or taken
-from the reserve since the last flip or discard. It is set when the operation
-completes OK and cleared at the end of each walk.
+An operation starts the allocation in all nine memories at once, and each
+memory works on its own:
 
-All allocations of an operation run in parallel, one per memory, before
-anything is written. When one fails, the blocks the others took are freed, so
-the free state is exactly what it was, and no record is appended.
+#. The array's block is allocated at its new order n. When the slot of order
+   n is empty, a second block of order n is allocated for the slot.
+#. For an add, a failure of either allocation fails the memory.
+#. For a delete, a failure frees the block already taken and falls back to
+   the held reserve block of the array's present order p. When n = p the
+   array is copied into that block. When the array shrank to n = p - 1 it is
+   copied into the lower half (the block is trimmed). A delete whose slot of
+   order p is not held fails the memory.
+
+When every memory succeeds the operation keeps its blocks: a new reserve block
+makes its slot held, a fallback makes its slot taken, and the private bit at
+the array block's base is set. When one memory fails, every memory frees what
+it took and nothing else changes, so the free bitmaps, slots and counts are
+exactly as before and no record is appended. An add never takes a reserve
+block.
+
+The walk hands each route record to all nine memories in one cycle.
+
+==========  ===================================================================
+walk        action per memory
+==========  ===================================================================
+sweep       count the allocated array in at its order (one less when trimmed)
+            and the retired array out; a retired block fills the slot of its
+            order when that slot is not held and is freed otherwise; the upper
+            half of a trimmed block is handled as a retired block of order p - 1
+rollback    a block taken from the reserve returns to its slot, which is taken;
+            every other allocated block is freed
+==========  ===================================================================
+
+A record frees at most two blocks in one memory. The second waits in a
+register and is freed in a later cycle. ``lpm_upd_walk_ready`` is low while an
+operation runs, while any allocator's free ready is low and while a second
+free or a release waits, so a record is taken at least every second cycle.
+After ``bundle_lpm_flip`` or ``bundle_lpm_discard`` every memory frees the
+held slots of orders without a committed array, lowest order first and at
+most one per free ready, and clears its private bits. This takes at most 24
+cycles. An operation waits for it before it allocates.
+
+A lone delete succeeds after any history. Before it starts, every slot is held
+for exactly the orders that have a committed array and none is taken, because
+each taken slot is refilled by the block its own record retired and the
+release frees the rest. The delete changes at most one array per memory, and
+that array is committed, so its present order p has a held slot. Level 0 needs
+no reserve, because the 512 roots and one copy of each fit its 1,024 nodes.
+The sweep of the delete then refills the slot from the retired block.
+
+Trimming is needed because the block order is derived from the entry count.
+Copying the shrunk array into the whole block of order p, as a plain reading
+of the rule suggests, would leave an array whose count gives order p - 1 in a
+block of order p, and a later operation would retire or free only half of it.
+
+The private bits are flops, one per leaf of each memory, set when an operation
+keeps its blocks and cleared at the end of each walk. A private block that an
+array outgrows keeps its bit but is not freed at once. Its own record lists
+it as allocated and the record of the operation that replaced it lists it as
+retired, so the rollback frees it once, through the first record, and the
+sweep frees it once, through the second.
+
+A bundle holds, besides the arrays of both sets and the reserve, the blocks
+it outgrew. For a child array that grows from one node to 2^k nodes these are
+2^k - 1 nodes, less than its final size. In a bundle of 512 IPv6 /64 and IPv4
+/32 routes with random addresses over 16 VRFs the 32 child arrays of level 1
+grow to 16 or 32 nodes. In the route unit's testbench they held 816 nodes
+after the sweep and 1,567 of the 2,048 at the end of the bundle. The earlier
+allocator refused the last free block of 256 nodes to every add, which is why
+such a bundle failed with NO_RESOURCES while hundreds of nodes were free. The
+per-order reserve sets aside at most 63 nodes for these sizes, and the bundle
+completes.
 
 Route records
 ~~~~~~~~~~~~~
 
-A record of kind RECORD_ROUTE carries ``lpm_blocks_t`` (294 bits) in bits
-293:0 of ``entry.key`` and ``is_delete`` for a ROUTE_DELETE. Every other field
-is zero. A block is given by a valid bit, its order (the block holds 2^order
-entries) and its base, which is aligned to its size.
+A record of kind RECORD_ROUTE carries ``lpm_blocks_t`` (312 bits) in bits
+311:0 of ``entry.key`` and ``is_delete`` for a ROUTE_DELETE. Every other field
+and every unused bit is zero. A block is given by a valid bit, its order (the
+block holds 2^order entries) and its base, which is aligned to its size.
 
 ==========  =====================================================
 bits        field
 ==========  =====================================================
+311:303     trimmed, bit 303 + m for memory m (8 is the result memory)
+302:294     from the reserve, bit 294 + m for memory m
 293:166     allocated node block of level l at bits 166 + 16l + 15 : 166 + 16l
 165:38      retired node block of level l at bits 38 + 16l + 15 : 38 + 16l
 37:19       allocated result block
@@ -391,11 +467,12 @@ bits        field
 ==========  =====================================================
 
 A node block has its valid bit at bit 15, the order at 14:11 and the base at
-10:0. A result block has them at 18, 17:14 and 13:0. The walk write of a
-route record carries the record's ``entry`` with ``flags`` set to FLAGS_ACTIVE
-in a sweep and to FLAGS_EMPTY in a rollback. The sub-unit frees the retired
-blocks of a sweep write and the allocated blocks of a rollback write, one of
-each memory in one cycle, so it takes a walk write in any cycle in which no
-operation runs. ``bundle_lpm_flip`` and ``bundle_lpm_discard`` end the walk:
-they flip or drop the dirty roots, clear every private bit, and set the route
-count of the committed set or restore it.
+10:0. A result block has them at 18, 17:14 and 13:0. An allocated block taken
+from the reserve carries the order of the reserve block, and a trimmed one
+holds its array in the lower half. The bits of level 0 in both masks are
+always zero. The walk write of a route record carries the record's ``entry``
+with ``flags`` set to FLAGS_ACTIVE in a sweep and to FLAGS_EMPTY in a
+rollback. ``bundle_lpm_flip`` and ``bundle_lpm_discard`` end the walk: they
+flip or drop the dirty roots, start the release of unused reserve blocks,
+clear every private bit, and set the route count of the committed set or
+restore it.

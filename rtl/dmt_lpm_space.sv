@@ -103,6 +103,11 @@ module dmt_lpm_space
   lpm_order_t [1:0] walk_free_order;
   lpm_order_t half;
   base_t upper;
+  lpm_order_t counted;
+  logic present_held;
+  logic new_empty;
+  base_t present_base;
+  base_t scan_base;
   logic pending_q;
   base_t pending_base_q;
   lpm_order_t pending_order_q;
@@ -114,9 +119,24 @@ module dmt_lpm_space
 
   // a delete that cannot have its new block uses the reserve block of the
   // array's present order, trimmed to its lower half when the array shrinks
-  assign can_fallback = RESERVE && delete_q && present_q &&
-      slot_q[present_order_q] == SLOT_HELD &&
+  assign can_fallback = RESERVE && delete_q && present_q && present_held &&
       (order_q == present_order_q || order_q + 1'b1 == present_order_q);
+
+  // slot reads by order, as compares so that no index passes the last order
+  always_comb begin
+    present_held = 1'b0;
+    present_base = '0;
+    new_empty = 1'b0;
+    for (int o = 0; o < ORDERS; o++) begin
+      if (present_order_q == lpm_order_t'(o)) begin
+        present_held = slot_q[o] == SLOT_HELD;
+        present_base = slot_base_q[o];
+      end
+      if (update_space_order == lpm_order_t'(o)) begin
+        new_empty = slot_q[o] == SLOT_NONE;
+      end
+    end
+  end
 
   // allocation steps
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,15 +233,15 @@ module dmt_lpm_space
       order_q         <= update_space_order;
       present_q       <= update_space_present;
       present_order_q <= update_space_present_order;
-      need_reserve_q  <= RESERVE && slot_q[update_space_order] == SLOT_NONE;
+      need_reserve_q  <= RESERVE && new_empty;
     end
   end
 
   always_ff @(posedge clk) begin
     if (state_q == OP_ARRAY_WAIT && alloc_space_done) begin
-      array_base_q <= alloc_space_ok ? alloc_space_base : slot_base_q[present_order_q];
+      array_base_q <= alloc_space_ok ? alloc_space_base : present_base;
     end else if (state_q == OP_UNDO && alloc_space_free_ready) begin
-      array_base_q <= slot_base_q[present_order_q];
+      array_base_q <= present_base;
     end
     if (state_q == OP_RESERVE_WAIT && alloc_space_done) begin
       reserve_base_q <= alloc_space_base;
@@ -260,6 +280,8 @@ module dmt_lpm_space
   assign half = update_space_allocated_order - 1'b1;
   assign upper = update_space_allocated_base | (base_t'(1) << half);
 
+  assign counted = update_space_allocated_order - lpm_order_t'(update_space_allocated_trimmed);
+
   always_comb begin
     walk_slot = slot_q;
     walk_slot_base = slot_base_q;
@@ -268,35 +290,42 @@ module dmt_lpm_space
     walk_free_base = '0;
     walk_free_order = '0;
     if (update_space_sweep) begin
-      if (update_space_allocated) begin
-        walk_count[update_space_allocated_order-lpm_order_t'(update_space_allocated_trimmed)] =
-            walk_count[update_space_allocated_order-lpm_order_t'(update_space_allocated_trimmed)] +
-            1'b1;
-      end
-      if (update_space_retired) begin
-        walk_count[update_space_retired_order] = walk_count[update_space_retired_order] - 1'b1;
-        if (RESERVE && walk_slot[update_space_retired_order] != SLOT_HELD) begin
-          walk_slot[update_space_retired_order] = SLOT_HELD;
-          walk_slot_base[update_space_retired_order] = update_space_retired_base;
-        end else begin
-          walk_free[0] = 1'b1;
-          walk_free_base[0] = update_space_retired_base;
-          walk_free_order[0] = update_space_retired_order;
+      for (int o = 0; o < ORDERS; o++) begin
+        if (update_space_allocated && counted == lpm_order_t'(o)) begin
+          walk_count[o] = walk_count[o] + 1'b1;
+        end
+        if (update_space_retired && update_space_retired_order == lpm_order_t'(o)) begin
+          walk_count[o] = walk_count[o] - 1'b1;
+          if (RESERVE && walk_slot[o] != SLOT_HELD) begin
+            walk_slot[o] = SLOT_HELD;
+            walk_slot_base[o] = update_space_retired_base;
+          end else begin
+            walk_free[0] = 1'b1;
+            walk_free_base[0] = update_space_retired_base;
+            walk_free_order[0] = update_space_retired_order;
+          end
         end
       end
-      if (update_space_allocated && update_space_allocated_trimmed) begin
-        if (walk_slot[half] != SLOT_HELD) begin
-          walk_slot[half] = SLOT_HELD;
-          walk_slot_base[half] = upper;
-        end else begin
-          walk_free[1] = 1'b1;
-          walk_free_base[1] = upper;
-          walk_free_order[1] = half;
+      for (int o = 0; o < ORDERS; o++) begin
+        if (update_space_allocated && update_space_allocated_trimmed &&
+            half == lpm_order_t'(o)) begin
+          if (walk_slot[o] != SLOT_HELD) begin
+            walk_slot[o] = SLOT_HELD;
+            walk_slot_base[o] = upper;
+          end else begin
+            walk_free[1] = 1'b1;
+            walk_free_base[1] = upper;
+            walk_free_order[1] = half;
+          end
         end
       end
     end else if (update_space_allocated) begin
       if (update_space_allocated_reserve) begin
-        walk_slot[update_space_allocated_order] = SLOT_HELD;
+        for (int o = 0; o < ORDERS; o++) begin
+          if (update_space_allocated_order == lpm_order_t'(o)) begin
+            walk_slot[o] = SLOT_HELD;
+          end
+        end
       end else begin
         walk_free[0] = 1'b1;
         walk_free_base[0] = update_space_allocated_base;
@@ -330,11 +359,13 @@ module dmt_lpm_space
   always_comb begin
     scan_free  = 1'b0;
     scan_order = '0;
+    scan_base  = '0;
     for (int o = ORDERS - 1; o >= 0; o--) begin
       unused_slot[o] = slot_q[o] == SLOT_HELD && count_q[o] == '0;
       if (unused_slot[o]) begin
         scan_free  = 1'b1;
         scan_order = lpm_order_t'(o);
+        scan_base  = slot_base_q[o];
       end
     end
   end
@@ -359,23 +390,32 @@ module dmt_lpm_space
     end else if (update_space_walk) begin
       slot_q  <= walk_slot;
       count_q <= walk_count;
-    end else if (state_q == OP_SETTLED && update_space_keep) begin
-      if (reserve_taken_q) begin
-        slot_q[order_q] <= SLOT_HELD;
+    end else begin
+      for (int o = 0; o < ORDERS; o++) begin
+        if (state_q == OP_SETTLED && update_space_keep) begin
+          if (reserve_taken_q && order_q == lpm_order_t'(o)) begin
+            slot_q[o] <= SLOT_HELD;
+          end
+          if (fallback_q && present_order_q == lpm_order_t'(o)) begin
+            slot_q[o] <= SLOT_TAKEN;
+          end
+        end else if (idle_free && !pending_q && scan_free && scan_order == lpm_order_t'(o)) begin
+          slot_q[o] <= SLOT_NONE;
+        end
       end
-      if (fallback_q) begin
-        slot_q[present_order_q] <= SLOT_TAKEN;
-      end
-    end else if (idle_free && !pending_q && scan_free) begin
-      slot_q[scan_order] <= SLOT_NONE;
     end
   end
 
   always_ff @(posedge clk) begin
     if (update_space_walk) begin
       slot_base_q <= walk_slot_base;
-    end else if (state_q == OP_SETTLED && update_space_keep && reserve_taken_q) begin
-      slot_base_q[order_q] <= reserve_base_q;
+    end else begin
+      for (int o = 0; o < ORDERS; o++) begin
+        if (state_q == OP_SETTLED && update_space_keep && reserve_taken_q &&
+            order_q == lpm_order_t'(o)) begin
+          slot_base_q[o] <= reserve_base_q;
+        end
+      end
     end
   end
 
@@ -396,7 +436,7 @@ module dmt_lpm_space
       space_alloc_free_order = pending_order_q;
     end else if (idle_free && scan_free) begin
       space_alloc_free       = 1'b1;
-      space_alloc_free_base  = slot_base_q[scan_order];
+      space_alloc_free_base  = scan_base;
       space_alloc_free_order = scan_order;
     end
   end

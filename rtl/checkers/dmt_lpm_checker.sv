@@ -283,7 +283,7 @@ module dmt_lpm_checker
     a_free_not_in_allocation :
     assert property (alloc_request[m] |-> !alloc_free[m]);
 
-    a_done_in_time :
+    a_allocation_in_time :
     assert property (alloc_request[m] |-> ##[1:LPM_ALLOC_CYCLES] alloc_done[m]);
 
     a_keep_allocated :

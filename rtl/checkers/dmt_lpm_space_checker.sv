@@ -54,8 +54,10 @@ module dmt_lpm_space_checker
   a_reserve_for_delete :
   assert property (keep && fallback_q |-> delete_q);
 
-  a_no_reserve :
-  assert property (!RESERVE |-> !space_update_reserve && slot_q == '0);
+  if (!RESERVE) begin : g_no_reserve
+    a_no_reserve :
+    assert property (!space_update_reserve && slot_q == '0);
+  end
 
   a_trimmed_from_reserve :
   assert property (space_update_trimmed |-> space_update_reserve);
@@ -85,7 +87,7 @@ module dmt_lpm_space_checker
 
   // private marks are set by a kept operation and cleared by the end of a walk
   a_private_cleared :
-  assert property ($past(update_space_walk_end) |-> private_q == '0);
+  assert property ($past(update_space_walk_end) |-> !(|private_q));
 
   a_private_set_on_keep :
   assert property (

@@ -221,7 +221,7 @@ Route table
 
 The route table (table 3) is built from ``dmt_lpm_engine``, which holds the
 roots, the eight level memories, the result memory and the lookup pipeline,
-and ``dmt_lpm_update``, the route sub-unit of the update engine, with its own
+and ``dmt_lpm_update``, the route sub-unit of the update engine, with its
 sub-units. Their shared types are in ``dmt_lpm_pkg``.
 
 Nodes and roots
@@ -316,8 +316,8 @@ dmt_lpm_copy       the new path nodes, the node reads of the walk, the copy jobs
 =================  ===================================================================
 
 The block sizes are not stored in the trie. An array of n entries always sits
-in a block of the smallest order that holds n, which every later operation
-derives from n.
+in a block of the smallest order that holds n, which later operations derive
+from n.
 
 Trie free space
 ~~~~~~~~~~~~~~~
@@ -376,7 +376,7 @@ reserve slot per order, with a base and a state (none, held or taken), and a
 count per order of the arrays of the committed set. Level 0 has neither.
 
 An operation starts the allocation in all nine memories at once, and each
-memory works on its own:
+memory proceeds independently:
 
 #. The array's block is allocated at its new order n. When the slot of order
    n is empty, a second block of order n is allocated for the slot.
@@ -387,10 +387,10 @@ memory works on its own:
    copied into the lower half (the block is trimmed). A delete whose slot of
    order p is not held fails the memory.
 
-When every memory succeeds the operation keeps its blocks: a new reserve block
+When all memories succeed the operation keeps its blocks: a new reserve block
 makes its slot held, a fallback makes its slot taken, and the private bit at
-the array block's base is set. When one memory fails, every memory frees what
-it took and nothing else changes, so the free bitmaps, slots and counts are
+the array block's base is set. When one memory fails, all memories free what
+they took and nothing else changes, so the free bitmaps, slots and counts are
 exactly as before and no record is appended. An add never takes a reserve
 block.
 
@@ -404,25 +404,25 @@ sweep       count the allocated array in at its order (one less when trimmed)
             order when that slot is not held and is freed otherwise; the upper
             half of a trimmed block is handled as a retired block of order p - 1
 rollback    a block taken from the reserve returns to its slot, which is taken;
-            every other allocated block is freed
+            the other allocated blocks are freed
 ==========  ===================================================================
 
 A record frees at most two blocks in one memory. The second waits in a
 register and is freed in a later cycle. ``lpm_upd_walk_ready`` is low while an
 operation runs, while any allocator's free ready is low and while a second
 free or a release waits, so a record is taken at least every second cycle.
-After ``bundle_lpm_flip`` or ``bundle_lpm_discard`` every memory frees the
+After ``bundle_lpm_flip`` or ``bundle_lpm_discard`` each memory frees the
 held slots of orders without a committed array, lowest order first and at
 most one per free ready, and clears its private bits. This takes at most 24
 cycles. An operation waits for it before it allocates.
 
-A lone delete succeeds after any history. Before it starts, every slot is held
-for exactly the orders that have a committed array and none is taken, because
-each taken slot is refilled by the block its own record retired and the
-release frees the rest. The delete changes at most one array per memory, and
-that array is committed, so its present order p has a held slot. Level 0 needs
-no reserve, because the 512 roots and one copy of each fit its 1,024 nodes.
-The sweep of the delete then refills the slot from the retired block.
+A lone delete succeeds after any history. Before it starts, a slot is held for
+each order that has a committed array, for no other order, and none is taken,
+because each taken slot is refilled by the block that its record retired and
+the release frees the rest. The delete changes at most one array per memory,
+and that array is committed, so its present order p has a held slot. Level 0
+needs no reserve, because the 512 roots and one copy of each fit its 1,024
+nodes. The sweep of the delete then refills the slot from the retired block.
 
 Trimming is needed because the block order is derived from the entry count.
 Copying the shrunk array into the whole block of order p, as a plain reading
@@ -431,10 +431,10 @@ block of order p, and a later operation would retire or free only half of it.
 
 The private bits are flops, one per leaf of each memory, set when an operation
 keeps its blocks and cleared at the end of each walk. A private block that an
-array outgrows keeps its bit but is not freed at once. Its own record lists
-it as allocated and the record of the operation that replaced it lists it as
-retired, so the rollback frees it once, through the first record, and the
-sweep frees it once, through the second.
+array outgrows keeps its bit but is not freed at once. The record that took it
+lists it as allocated and the record of the operation that replaced it lists
+it as retired, so the rollback frees it once, through the first record, and
+the sweep frees it once, through the second.
 
 A bundle holds, besides the arrays of both sets and the reserve, the blocks
 it outgrew. For a child array that grows from one node to 2^k nodes these are

@@ -19,8 +19,12 @@ rtl/dmt_acl_slot_check.sv
 rtl/dmt_acl_update.sv
 rtl/dmt_lpm_level.sv
 rtl/dmt_lpm_engine.sv
+rtl/dmt_buddy_bitmap.sv
 rtl/dmt_buddy_alloc.sv
 rtl/dmt_lpm_cow.sv
+rtl/dmt_lpm_walk.sv
+rtl/dmt_lpm_space.sv
+rtl/dmt_lpm_copy.sv
 rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/dmt_upd_router.sv
@@ -30,7 +34,9 @@ rtl/checkers/dmt_em_checker.sv
 rtl/checkers/dmt_acl_checker.sv
 rtl/checkers/dmt_acl_update_checker.sv
 rtl/checkers/dmt_lpm_checker.sv
+rtl/checkers/dmt_lpm_space_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
+rtl/checkers/dmt_buddy_checker.sv
 -f dv/models.f
 rtl/checkers/dmt_update_checker.sv
 dv/unit/update/upd_bundle_model.sv

@@ -22,6 +22,8 @@ TESTS_LIST := dv/tests.list
 KNOWN_FAILURES := dv/known_failures.list
 TEST_TIMEOUT ?= 600
 TESTS ?=
+CAPACITY_LIST := dv/tests_capacity.list
+CAPACITY_TIMEOUT ?= 7200
 
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_TESTS ?= top_* regs_header
@@ -50,11 +52,12 @@ ifneq ($(wildcard $(MODELS_MK)),)
 include $(MODELS_MK)
 endif
 
-.PHONY: help check-tools lint test elab model mutants synth ci coverage formal pnr clean
+.PHONY: help check-tools lint test capacity elab model mutants synth ci coverage formal pnr clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on every shipped build"
 	@echo "make test      the tests of $(TESTS_LIST) (TESTS='a b' runs some of them)"
+	@echo "make capacity  the route table's capacity fills of $(CAPACITY_LIST) (not in CI)"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   the mutants of $(MUTANTS_TABLE) in state ci"
 	@echo "make ci        lint, test, elab and mutants, as CI runs them"
@@ -92,6 +95,12 @@ test:
 	$(PYTHON) dv/run_tests.py --tests $(TESTS_LIST) --known $(KNOWN_FAILURES) \
 	  --sim '$(SIM_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
 	  --build $(BUILD_DIR)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(TESTS),--only $(TESTS))
+
+capacity:
+	@mkdir -p $(BUILD_DIR)/capacity
+	$(PYTHON) dv/run_tests.py --tests $(CAPACITY_LIST) --known $(KNOWN_FAILURES) \
+	  --sim '$(SIM_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
+	  --build $(BUILD_DIR)/capacity --jobs $(JOBS) --timeout $(CAPACITY_TIMEOUT) $(if $(TESTS),--only $(TESTS))
 
 elab:
 	@test -f $(MODELS_FILELIST) || { echo "elab: $(MODELS_FILELIST) is missing, so the macros are not declared" >&2; exit 1; }

@@ -117,6 +117,9 @@ class dmt_test;
       "route_cover": test_route_cover();
       "route_exhaust": test_route_exhaust();
       "route_timing": test_route_timing();
+      "trie_level_full", "trie_grow_abort", "trie_shrink_regrow", "trie_all_roots",
+          "trie_failed_first_order", "trie_history", "trie_reopen":
+      test_trie(name);
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -636,4 +639,5 @@ class dmt_test;
   extern task test_acl_capacity();
   extern task test_acl_layout();
   extern task test_route_timing();
+  extern task test_trie(string which);
 endclass

@@ -1,0 +1,541 @@
+// route table free space: fills, reserves, rollbacks and the reopen bound
+class dmt_trie_tests;
+  dmt_test test;
+  dmt_model model;
+
+  function new(dmt_test test);
+    this.test = test;
+    model = test.model;
+  endfunction
+
+  task run(string which);
+    test.start();
+    if (!model.route_built) begin
+      dmt_report::error("the model takes the route table as not built (MODEL_ROUTE_ENGINE)");
+      return;
+    end
+    test.policies_goto_next();
+    test.host.gap_percent = 0;
+    test.parser.gap_max = 16;
+    test.parser.route_percent = 70;
+    test.parser.start(1'b0);
+    case (which)
+      "trie_level_full": level_full();
+      "trie_grow_abort": grow_abort();
+      "trie_shrink_regrow": shrink_regrow();
+      "trie_all_roots": all_roots();
+      "trie_failed_first_order": failed_first_order();
+      "trie_history": history();
+      "trie_reopen": reopen();
+      default: dmt_report::error($sformatf("no route table test named %s", which));
+    endcase
+    test.quiesce();
+    test.check_all_registers();
+  endtask
+
+  // helpers
+
+  function dmt_rule ipv4(int vrf, int length, logic [31:0] address);
+    return test.make_route(vrf, 0, length, {address, 32'h0});
+  endfunction
+
+  function dmt_rule ipv6(int vrf, int length, logic [63:0] address);
+    return test.make_route(vrf, 1, length, address);
+  endfunction
+
+  function void add_all(dmt_rule routes[$], ref dmt_command operations[$]);
+    foreach (routes[i]) operations.push_back(test.make_route_add(routes[i]));
+  endfunction
+
+  function void delete_all(dmt_rule routes[$], ref dmt_command operations[$]);
+    foreach (routes[i]) operations.push_back(test.make_route_delete(routes[i]));
+  endfunction
+
+  // one bundle, closed by COMMIT or ABORT, and waited for
+  task bundle(dmt_command operations[$], logic [7:0] closing_opcode, output dmt_command closing);
+    void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
+    foreach (operations[i]) void'(test.send(operations[i], 1'b1));
+    closing = test.send(test.make_control(closing_opcode), 1'b1);
+    test.wait_commands(4_000_000);
+  endtask
+
+  function int first_failure(dmt_command operations[$]);
+    foreach (operations[i]) if (operations[i].status() != STATUS_OK) return i;
+    return -1;
+  endfunction
+
+  function void expect_all_ok(dmt_command operations[$], dmt_command closing, string what);
+    int failed = first_failure(operations);
+    if (failed >= 0)
+      dmt_report::error($sformatf(
+                        "%s: operation %0d of %0d, %s, completed %s",
+                        what,
+                        failed,
+                        operations.size(),
+                        operations[failed].sprint(),
+                        status_name(
+                            operations[failed].status()
+                        )
+                        ));
+    test.expect_status(closing, STATUS_OK, what);
+  endfunction
+
+  // keys aimed at the routes and just past them, checked by the scoreboard
+  task probe(dmt_rule routes[$], int count);
+    for (int i = 0; i < count && routes.size() > 0; i++) begin
+      dmt_rule rule = routes[$urandom_range(0, routes.size()-1)];
+      logic [63:0] address = rule.prefix | (~prefix_trim('1, rule.length) & {$urandom(), $urandom()});
+      if (i % 4 == 3 && rule.length > 0) address ^= 64'(1) << (64 - rule.length);
+      test.present(test.route_hv(rule.vrf, rule.family, address));
+    end
+    test.cycles(200);
+  endtask
+
+  task read_free(string what, output logic [15:0] free[9]);
+    test.quiesce();
+    test.read_lpm_free(free);
+    $display("MEASURE %s routes=%0d free_nodes_by_level=%s", what, model.store[3].count(),
+             test.lpm_free_text(free));
+  endtask
+
+  function void expect_free(logic [15:0] free_before[9], logic [15:0] free_after[9], string what);
+    if (free_after != free_before)
+      dmt_report::error($sformatf(
+                        "%s: free nodes and results %s, before the bundle opened %s",
+                        what,
+                        test.lpm_free_text(
+                            free_after
+                        ),
+                        test.lpm_free_text(
+                            free_before
+                        )
+                        ));
+  endfunction
+
+  // A lone ROUTE_DELETE of a committed route in a bundle of its own, which the specification
+  // lets complete OK after any history. The keys behind the commit must see it gone.
+  task lone_delete(string what);
+    dmt_rule rule = model.store[3].random_rule();
+    dmt_command operations[$];
+    dmt_command closing;
+    int epoch = model.epoch;
+    if (rule == null) begin
+      dmt_report::error($sformatf("%s: no route left to delete", what));
+      return;
+    end
+    operations.push_back(test.make_route_delete(rule));
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    test.expect_status(operations[0], STATUS_OK, {what, ", lone route delete"});
+    test.expect_status(closing, STATUS_OK, {what, ", commit of the lone delete"});
+    if (closing.status() == STATUS_OK && model.epoch != epoch + 1)
+      dmt_report::error($sformatf("%s: the commit of the lone delete was not taken", what));
+    for (int i = 0; i < 6; i++) test.present(test.route_hv(rule.vrf, rule.family, rule.prefix));
+    test.cycles(150);
+    test.check_register(16'h00c);
+  endtask
+
+  // IPv4 /32 routes under 10.<array>.x.y of one VRF: each array is the child array of one
+  // level 2 node, given 129 children so that it sits in a block of 256 level 3 nodes
+  function void wide_array(int vrf, int array_index, int children, output dmt_rule routes[$]);
+    int thirds[$];
+    for (int c = 0; c < 256; c++) thirds.push_back(c);
+    thirds.shuffle();
+    routes.delete();
+    for (int c = 0; c < children; c++)
+      routes.push_back(ipv4(vrf, 32, {8'd10, 8'(array_index), 8'(thirds[c]), 8'($urandom())}));
+  endfunction
+
+  // wide arrays added a bundle each until one add runs out; the failed bundle must leave
+  // the free counts as they were
+  task fill_level3(int vrf, output int arrays);
+    bit full = 1'b0;
+    arrays = 0;
+    while (!full && arrays < 16) begin
+      dmt_rule routes[$];
+      dmt_command operations[$];
+      dmt_command closing;
+      logic [15:0] free_before[9];
+      logic [15:0] free_after[9];
+      int failed;
+      wide_array(vrf, arrays, 129, routes);
+      add_all(routes, operations);
+      read_free($sformatf("trie_fill bundle=%0d", arrays), free_before);
+      bundle(operations, OP_BUNDLE_COMMIT, closing);
+      failed = first_failure(operations);
+      if (failed >= 0) begin
+        full = 1'b1;
+        test.expect_status(operations[failed], STATUS_NO_RESOURCES, "wide level 3 array");
+        test.expect_status(closing, STATUS_BUNDLE_FAILED, "commit after NO_RESOURCES");
+        $display("MEASURE trie_fill no_resources bundle=%0d add=%0d routes=%0d", arrays, failed,
+                 model.store[3].count());
+        read_free("trie_fill after_rollback", free_after);
+        expect_free(free_before, free_after, "rollback of the bundle that ran out");
+        probe(routes, 24);
+      end else begin
+        test.expect_status(closing, STATUS_OK, "wide level 3 array");
+        probe(routes, 8);
+        arrays++;
+      end
+    end
+    if (!full) dmt_report::error($sformatf("level 3 still has room after %0d wide arrays", arrays));
+  endtask
+
+  // tests
+
+  task level_full();
+    int arrays;
+    logic [15:0] free[9];
+    fill_level3(7, arrays);
+    lone_delete("level 3 full");
+    read_free("trie_level_full after_delete", free);
+  endtask
+
+  task grow_abort();
+    int vrf = 40;
+    dmt_rule base[$];
+    dmt_rule grown[$];
+    dmt_command operations[$];
+    dmt_command closing;
+    logic [15:0] free_before[9];
+    logic [15:0] free_during[9];
+    logic [15:0] free_after[9];
+    logic [7:0] firsts[$];
+
+    // one child under the root and one under that child
+    for (int b = 1; b < 256; b++) firsts.push_back(8'(b));
+    firsts.shuffle();
+    base.push_back(ipv4(vrf, 16, {firsts[0], 8'd7, 16'h0}));
+    base.push_back(ipv4(vrf, 24, {firsts[0], 8'd7, 8'd1, 8'h0}));
+    add_all(base, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, "base routes");
+
+    // both child arrays grow from 1 to 5 nodes, through blocks of 2, 4 and 8
+    for (int i = 1; i <= 4; i++) begin
+      grown.push_back(ipv4(vrf, 16, {firsts[i], 8'($urandom()), 16'h0}));
+      grown.push_back(ipv4(vrf, 24, {firsts[0], 8'd7 + 8'(i), 8'($urandom()), 8'h0}));
+    end
+    grown.push_back(ipv6(vrf, 64, {$urandom(), $urandom()}));
+    read_free("trie_grow_abort before", free_before);
+    operations.delete();
+    add_all(grown, operations);
+    void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
+    foreach (operations[i]) void'(test.send(operations[i], 1'b1));
+    test.wait_commands();
+    test.read_lpm_free(free_during);
+    $display("MEASURE trie_grow_abort open free_nodes_by_level=%s", test.lpm_free_text(free_during));
+    for (int l = 1; l < 3; l++)
+      if (free_during[l] >= free_before[l])
+        dmt_report::error($sformatf(
+                          "level %0d has %0d free nodes with grown arrays in the bundle, %0d before",
+                          l,
+                          free_during[l],
+                          free_before[l]
+                          ));
+    closing = test.send(test.make_control(OP_BUNDLE_ABORT), 1'b1);
+    test.wait_commands();
+    if (first_failure(operations) >= 0 || closing.status() != STATUS_OK)
+      dmt_report::error("the growing bundle did not run to its abort");
+    read_free("trie_grow_abort after_abort", free_after);
+    expect_free(free_before, free_after, "abort of grown arrays");
+    probe(grown, 24);
+
+    // the same bundle committed
+    operations.delete();
+    add_all(grown, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, "grown arrays committed");
+    read_free("trie_grow_abort after_commit", free_after);
+    probe(grown, 48);
+    probe(base, 16);
+  endtask
+
+  // deletes in one bundle, and where that runs out, in smaller bundles down to lone deletes
+  task delete_in_bundles(dmt_rule routes[$], string what);
+    int size = routes.size();
+    while (routes.size() > 0) begin
+      dmt_rule part[$];
+      dmt_command operations[$];
+      dmt_command closing;
+      for (int i = 0; i < size && i < routes.size(); i++) part.push_back(routes[i]);
+      delete_all(part, operations);
+      bundle(operations, OP_BUNDLE_COMMIT, closing);
+      if (closing.status() == STATUS_OK) begin
+        repeat (part.size()) void'(routes.pop_front());
+      end else begin
+        $display("MEASURE %s deletes=%0d failed=%s", what, part.size(),
+                 status_name(operations[first_failure(operations)].status()));
+        if (size == 1) begin
+          dmt_report::error($sformatf("%s: a lone delete failed", what));
+          return;
+        end
+        size = size > 16 ? 16 : 1;
+      end
+    end
+  endtask
+
+  task shrink_regrow();
+    dmt_rule kept[$];
+    logic [15:0] free[9];
+
+    // six root child arrays of 256 level 1 nodes
+    for (int v = 0; v < 6; v++) begin
+      dmt_rule routes[$];
+      dmt_command operations[$];
+      dmt_command closing;
+      for (int b = 0; b < 256; b++) routes.push_back(ipv4(50 + v, 16, {8'(b), 8'($urandom()), 16'h0}));
+      routes.shuffle();
+      add_all(routes, operations);
+      bundle(operations, OP_BUNDLE_COMMIT, closing);
+      expect_all_ok(operations, closing, $sformatf("256 /16 routes of VRF %0d", 50 + v));
+      read_free($sformatf("trie_shrink_regrow filled=%0d", v + 1), free);
+      probe(routes, 8);
+    end
+
+    // all but one of each
+    for (int v = 0; v < 6; v++) begin
+      dmt_rule routes[$];
+      foreach (model.store[3].committed[id])
+        if (model.store[3].committed[id].vrf == 50 + v) routes.push_back(model.store[3].committed[id]);
+      routes.shuffle();
+      kept.push_back(routes.pop_back());
+      delete_in_bundles(routes, $sformatf("trie_shrink_regrow vrf=%0d", 50 + v));
+      read_free($sformatf("trie_shrink_regrow shrunk=%0d", v + 1), free);
+    end
+    probe(kept, 24);
+
+    // a seventh VRF takes 256 level 1 nodes again
+    begin
+      dmt_rule routes[$];
+      dmt_command operations[$];
+      dmt_command closing;
+      for (int b = 0; b < 256; b++) routes.push_back(ipv4(56, 16, {8'(b), 8'($urandom()), 16'h0}));
+      routes.shuffle();
+      add_all(routes, operations);
+      bundle(operations, OP_BUNDLE_COMMIT, closing);
+      expect_all_ok(operations, closing, "256 /16 routes of a seventh VRF after the shrink");
+      read_free("trie_shrink_regrow regrown", free);
+      probe(routes, 32);
+    end
+  endtask
+
+  task all_roots();
+    dmt_rule first[$];
+    dmt_rule second[$];
+    dmt_command operations[$];
+    dmt_command closing;
+    logic [15:0] free[9];
+    for (int vrf = 0; vrf < 256; vrf++) begin
+      for (int family = 0; family < 2; family++) begin
+        logic [63:0] address = {$urandom(), $urandom()};
+        first.push_back(test.make_route(vrf, family, 4, address));
+        second.push_back(test.make_route(vrf, family, 6, ~address));
+      end
+    end
+    add_all(first, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, "a route in each of the 512 roots");
+    read_free("trie_all_roots first", free);
+    probe(first, 32);
+
+    // every root is copied in one bundle
+    operations.delete();
+    add_all(second, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, "a second route in each of the 512 roots");
+    read_free("trie_all_roots second", free);
+    probe(first, 32);
+    probe(second, 32);
+  endtask
+
+  // one bundle: a first add, which is checked to take blocks, then a failing command
+  task first_then_fail(dmt_rule adds[$], dmt_command failing, logic [7:0] failing_status,
+                       logic [7:0] closing_opcode, string what);
+    dmt_command operations[$];
+    dmt_command closing;
+    logic [15:0] free_before[9];
+    logic [15:0] free_during[9];
+    logic [15:0] free_after[9];
+    read_free({"trie_failed_first_order before ", what}, free_before);
+    add_all(adds, operations);
+    void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
+    foreach (operations[i]) void'(test.send(operations[i], 1'b1));
+    test.wait_commands();
+    test.read_lpm_free(free_during);
+    if (free_during == free_before)
+      dmt_report::error($sformatf("%s: free counts unchanged after the first add", what));
+    void'(test.send(failing, 1'b1));
+    closing = test.send(test.make_control(closing_opcode), 1'b1);
+    test.wait_commands();
+    if (first_failure(operations) >= 0) dmt_report::error($sformatf("%s: the add failed", what));
+    test.expect_status(failing, failing_status, what);
+    test.expect_status(closing, closing_opcode == OP_BUNDLE_ABORT ? STATUS_OK : STATUS_BUNDLE_FAILED,
+                       {what, ", closing"});
+    read_free({"trie_failed_first_order after ", what}, free_after);
+    expect_free(free_before, free_after, what);
+    probe(adds, 16);
+  endtask
+
+  task failed_first_order();
+    int vrf = 60;
+    dmt_rule adds[$];
+    dmt_rule base[$];
+    dmt_command operations[$];
+    dmt_command closing;
+    dmt_command failing;
+    logic [31:0] stem = {8'd10, 8'd20, 16'h0};
+
+    // from an empty table: the first arrays of every level and the result memory
+    adds.push_back(ipv6(vrf, 64, {$urandom(), $urandom()}));
+    failing = test.make_route_delete(ipv6(vrf, 64, {$urandom(), $urandom()}));
+    first_then_fail(adds, failing, STATUS_NOT_FOUND, OP_BUNDLE_COMMIT, "empty table, not found");
+
+    // a committed /16 and /24 of order 0 arrays, then the first array of 2 level 1 nodes
+    base.push_back(ipv4(vrf, 16, stem));
+    base.push_back(ipv4(vrf, 24, stem | 32'h0000_0100));
+    add_all(base, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, "base routes");
+    adds.delete();
+    adds.push_back(ipv4(vrf, 16, {8'd11, 8'd20, 16'h0}));
+    failing = test.make_route_add(base[0]);
+    first_then_fail(adds, failing, STATUS_DUPLICATE, OP_BUNDLE_ABORT, "order 1 at level 1, duplicate");
+
+    // the first array of 4 level 2 nodes and of 4 results, then a malformed route
+    adds.delete();
+    for (int i = 1; i <= 3; i++) adds.push_back(ipv4(vrf, 24, stem + 32'(i << 16) + 32'h0000_0100));
+    for (int i = 0; i < 3; i++) adds.push_back(ipv4(vrf, 8 - i, 32'h0a00_0000));
+    begin
+      dmt_rule bad = ipv4(vrf, 24, stem | 32'h0000_0900);
+      failing = test.make_route_add(bad);
+      failing.beats[0][54:48] = 7'd40;
+      failing.note = "IPv4 route of length 40";
+    end
+    first_then_fail(adds, failing, STATUS_BAD_COMMAND, OP_BUNDLE_COMMIT,
+                    "order 2 at level 2 and in the results, bad length");
+
+    // the same, failed by the delete of an absent route
+    failing = test.make_route_delete(ipv4(vrf, 24, stem | 32'h0000_0a00));
+    first_then_fail(adds, failing, STATUS_NOT_FOUND, OP_BUNDLE_ABORT, "order 2 again, not found");
+
+    // the adds committed at last
+    operations.delete();
+    add_all(adds, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, "the adds of the failed bundles");
+    probe(adds, 24);
+    probe(base, 8);
+  endtask
+
+  // random route bundles at the edge of the trie, each followed by a lone delete
+  task history();
+    int arrays;
+    int bundles = 24;
+    int outcomes[string];
+    void'($value$plusargs("bundles=%d", bundles));
+    fill_level3(8, arrays);
+    lone_delete("after the fill");
+    for (int b = 0; b < bundles; b++) begin
+      dmt_command operations[$];
+      dmt_command closing;
+      bit touched[string];
+      int count = $urandom_range(1, 40);
+      bit deletes_only = b % 4 == 1;
+      bit abort_bundle = b % 5 == 3;
+      int fail_at = b % 6 == 4 ? $urandom_range(0, count - 1) : -1;
+      for (int i = 0; i < count; i++) begin
+        dmt_rule rule = model.store[3].random_rule();
+        int roll = $urandom_range(0, 99);
+        if (i == fail_at) begin
+          if (rule != null && roll < 50) operations.push_back(test.make_route_add(rule));
+          else operations.push_back(test.make_route_delete(ipv6(8, 64, {$urandom(), $urandom()})));
+        end else if (!deletes_only && roll < 45) begin
+          dmt_rule route;
+          if (roll < 20) route = ipv4(8, 32, {8'd10, 8'($urandom_range(0, arrays)), 16'($urandom())});
+          else if (roll < 35) route = ipv6(8, 64, {$urandom(), $urandom()});
+          else route = test.random_route(8, roll % 2);
+          if (touched.exists(route.id()) || model.store[3].committed.exists(route.id())) continue;
+          touched[route.id()] = 1'b1;
+          operations.push_back(test.make_route_add(route));
+        end else if (rule != null && !touched.exists(rule.id())) begin
+          touched[rule.id()] = 1'b1;
+          operations.push_back(test.make_route_delete(rule));
+          if (!deletes_only && roll > 90) operations.push_back(test.make_route_add(rule));
+        end
+      end
+      bundle(operations, abort_bundle ? OP_BUNDLE_ABORT : OP_BUNDLE_COMMIT, closing);
+      begin
+        int failed = first_failure(operations);
+        string outcome = failed < 0 ? status_name(closing.status()) :
+            status_name(operations[failed].status());
+        outcomes[outcome] = outcomes.exists(outcome) ? outcomes[outcome] + 1 : 1;
+      end
+      lone_delete($sformatf("history bundle %0d", b));
+      if (b % 6 == 5) begin
+        test.quiesce();
+        test.check_all_registers();
+      end
+    end
+    foreach (outcomes[outcome])
+      $display("MEASURE trie_history bundles_ending=%s count=%0d", outcome, outcomes[outcome]);
+  endtask
+
+  // A commit of 1,024 route operations, a delete and an add in each of the 512 roots, with an
+  // OPEN behind it. The delete comes first, so that every root keeps a child array of one node
+  // and the bundle fits the level memories. IPv6 /64 paths reach level 7, IPv4 /32 level 3.
+  task reopen();
+    dmt_rule old_routes[$];
+    dmt_rule new_routes[$];
+    dmt_command operations[$];
+    dmt_command closing;
+    dmt_command commit;
+    dmt_command waiting;
+    longint latency;
+    int n;
+    for (int vrf = 0; vrf < 256; vrf++) begin
+      for (int family = 0; family < 2; family++) begin
+        logic [7:0] first = 8'($urandom());
+        int length = family == 0 ? 32 : 64;
+        old_routes.push_back(test.make_route(vrf, family, length, {first, 24'($urandom()), $urandom()}));
+        new_routes.push_back(test.make_route(vrf, family, length,
+                                             {first + 8'd128, 24'($urandom()), $urandom()}));
+      end
+    end
+    add_all(old_routes, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, "a deep route in each of the 512 roots");
+    test.quiesce();
+
+    operations.delete();
+    for (int i = 0; i < old_routes.size(); i++) begin
+      operations.push_back(test.make_route_delete(old_routes[i]));
+      operations.push_back(test.make_route_add(new_routes[i]));
+    end
+    n = operations.size();
+    void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
+    foreach (operations[i]) void'(test.send(operations[i], 1'b1));
+    commit = test.send(test.make_control(OP_BUNDLE_COMMIT), 1'b1);
+    waiting = test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1);
+    test.wait_commands(4_000_000);
+    expect_all_ok(operations, commit, "1,024 route operations");
+    test.expect_status(waiting, STATUS_OK, "OPEN behind the commit");
+    latency = waiting.completion_cycle - commit.last_cycle;
+    $display("MEASURE trie_reopen_cycles=%0d n=%0d bound=%0d", latency, n, 2 * n + 256);
+    if (waiting.done && latency > 2 * n + 256)
+      dmt_report::error($sformatf(
+                        "OPEN completed %0d cycles after a commit of %0d route operations, bound %0d",
+                        latency,
+                        n,
+                        2 * n + 256
+                        ));
+    void'(test.send(test.make_control(OP_BUNDLE_ABORT), 1'b1));
+    test.wait_commands();
+    probe(new_routes, 32);
+    probe(old_routes, 16);
+  endtask
+endclass
+
+task dmt_test::test_trie(string which);
+  dmt_trie_tests tests = new(this);
+  tests.run(which);
+endtask

@@ -370,7 +370,7 @@ module tb_buddy #(
       int roll = $urandom_range(0, 99);
 
       // allocations lead until a quarter of the leaves is left, so frees meet a crowded map
-      if (model_free > int'(LEAVES / 4) && roll < 40) roll = 0;
+      bit take = $urandom_range(0, 99) < (model_free > int'(LEAVES / 4) ? 75 : 30);
       if (step == reset_at) begin
         fork
           begin
@@ -391,11 +391,11 @@ module tb_buddy #(
         $display("MEASURE buddy reset_in_traffic step=%0d cycle=%0d live=%0d", step, cycle,
                  live.size());
         reset_dut($urandom_range(1, 5));
-      end else if (live.size() == 0 || roll < 50) begin
+      end else if (live.size() == 0 || take) begin
         bit ok;
         int base;
         allocate(random_order(), ok, base);
-      end else if (roll < 65 && ORDER_MAX > 0) begin
+      end else if (roll < 30 && ORDER_MAX > 0) begin
         // free a pair of live buddies back to back and take the merged block
         int first = $urandom_range(0, live.size() - 1);
         int second = -1;
@@ -412,7 +412,7 @@ module tb_buddy #(
           allocate(low.order + 1, ok, base);
           if (ok) buddy_merges++;
         end
-      end else if (roll < 85) begin
+      end else if (roll < 70) begin
         block_t victim = live[$urandom_range(0, live.size()-1)];
         free_block(victim.base, victim.order);
       end else begin
@@ -489,10 +489,18 @@ module tb_buddy #(
     update_alloc_free_base = '0;
     update_alloc_free_order = '0;
 
-    // a random start state needs a falling reset edge, not a reset low from time zero
+    // A random start state needs a falling reset edge, not a reset low from time zero, so the
+    // reset is held high for two edges with the assertions off.
+    $assertoff;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    reset_dut(4);
+    fork
+      reset_dut(4);
+      begin
+        @(negedge rst_n);
+        $asserton;
+      end
+    join
     if (alloc_update_free_count !== LPM_FREE_COUNT_W'(LEAVES))
       fail($sformatf("free count %0d after reset", alloc_update_free_count));
 

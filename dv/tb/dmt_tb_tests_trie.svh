@@ -96,6 +96,7 @@ class dmt_trie_tests;
     test.read_lpm_free(free);
     $display("MEASURE %s routes=%0d free_nodes_by_level=%s", what, model.store[3].count(),
              test.lpm_free_text(free));
+    test.parser.start(1'b0);
   endtask
 
   function void expect_free(logic [15:0] free_before[9], logic [15:0] free_after[9], string what);
@@ -474,6 +475,7 @@ class dmt_trie_tests;
       if (b % 6 == 5) begin
         test.quiesce();
         test.check_all_registers();
+        test.parser.start(1'b0);
       end
     end
     foreach (outcomes[outcome])
@@ -505,6 +507,7 @@ class dmt_trie_tests;
     bundle(operations, OP_BUNDLE_COMMIT, closing);
     expect_all_ok(operations, closing, "a deep route in each of the 512 roots");
     test.quiesce();
+    test.parser.start(1'b0);
 
     operations.delete();
     for (int i = 0; i < old_routes.size(); i++) begin

@@ -1,6 +1,6 @@
 // route table free space: fills, reserves, rollbacks and the reopen bound
 class dmt_trie_tests;
-  dmt_test test;
+  dmt_test  test;
   dmt_model model;
 
   function new(dmt_test test);
@@ -84,7 +84,9 @@ class dmt_trie_tests;
   task probe(dmt_rule routes[$], int count);
     for (int i = 0; i < count && routes.size() > 0; i++) begin
       dmt_rule rule = routes[$urandom_range(0, routes.size()-1)];
-      logic [63:0] address = rule.prefix | (~prefix_trim('1, rule.length) & {$urandom(), $urandom()});
+      logic [63:0] address = rule.prefix | (~prefix_trim(
+          '1, rule.length
+      ) & {$urandom(), $urandom()});
       if (i % 4 == 3 && rule.length > 0) address ^= 64'(1) << (64 - rule.length);
       test.present(test.route_hv(rule.vrf, rule.family, address));
     end
@@ -143,7 +145,7 @@ class dmt_trie_tests;
     thirds.shuffle();
     routes.delete();
     for (int c = 0; c < children; c++)
-      routes.push_back(ipv4(vrf, 32, {8'd10, 8'(array_index), 8'(thirds[c]), 8'($urandom())}));
+    routes.push_back(ipv4(vrf, 32, {8'd10, 8'(array_index), 8'(thirds[c]), 8'($urandom())}));
   endfunction
 
   // wide arrays added a bundle each until one add runs out; the failed bundle must leave
@@ -224,7 +226,8 @@ class dmt_trie_tests;
     foreach (operations[i]) void'(test.send(operations[i], 1'b1));
     test.wait_commands();
     test.read_lpm_free(free_during);
-    $display("MEASURE trie_grow_abort open free_nodes_by_level=%s", test.lpm_free_text(free_during));
+    $display("MEASURE trie_grow_abort open free_nodes_by_level=%s", test.lpm_free_text(free_during
+             ));
     for (int l = 1; l < 3; l++)
       if (free_during[l] >= free_before[l])
         dmt_report::error($sformatf(
@@ -264,8 +267,8 @@ class dmt_trie_tests;
       if (closing.status() == STATUS_OK) begin
         repeat (part.size()) void'(routes.pop_front());
       end else begin
-        $display("MEASURE %s deletes=%0d failed=%s", what, part.size(),
-                 status_name(operations[first_failure(operations)].status()));
+        $display("MEASURE %s deletes=%0d failed=%s", what, part.size(), status_name(
+                 operations[first_failure(operations)].status()));
         if (size == 1) begin
           dmt_report::error($sformatf("%s: a lone delete failed", what));
           return;
@@ -284,7 +287,8 @@ class dmt_trie_tests;
       dmt_rule routes[$];
       dmt_command operations[$];
       dmt_command closing;
-      for (int b = 0; b < 256; b++) routes.push_back(ipv4(50 + v, 16, {8'(b), 8'($urandom()), 16'h0}));
+      for (int b = 0; b < 256; b++)
+      routes.push_back(ipv4(50 + v, 16, {8'(b), 8'($urandom()), 16'h0}));
       routes.shuffle();
       add_all(routes, operations);
       bundle(operations, OP_BUNDLE_COMMIT, closing);
@@ -297,7 +301,8 @@ class dmt_trie_tests;
     for (int v = 0; v < 6; v++) begin
       dmt_rule routes[$];
       foreach (model.store[3].committed[id])
-        if (model.store[3].committed[id].vrf == 50 + v) routes.push_back(model.store[3].committed[id]);
+      if (model.store[3].committed[id].vrf == 50 + v)
+        routes.push_back(model.store[3].committed[id]);
       routes.shuffle();
       kept.push_back(routes.pop_back());
       delete_in_bundles(routes, $sformatf("trie_shrink_regrow vrf=%0d", 50 + v));
@@ -370,8 +375,9 @@ class dmt_trie_tests;
     test.wait_commands();
     if (first_failure(operations) >= 0) dmt_report::error($sformatf("%s: the add failed", what));
     test.expect_status(failing, failing_status, what);
-    test.expect_status(closing, closing_opcode == OP_BUNDLE_ABORT ? STATUS_OK : STATUS_BUNDLE_FAILED,
-                       {what, ", closing"});
+    test.expect_status(closing,
+                       closing_opcode == OP_BUNDLE_ABORT ? STATUS_OK : STATUS_BUNDLE_FAILED, {
+                       what, ", closing"});
     read_free({"trie_failed_first_order after ", what}, free_after);
     expect_free(free_before, free_after, what);
     probe(adds, 16);
@@ -400,7 +406,8 @@ class dmt_trie_tests;
     adds.delete();
     adds.push_back(ipv4(vrf, 16, {8'd11, 8'd20, 16'h0}));
     failing = test.make_route_add(base[0]);
-    first_then_fail(adds, failing, STATUS_DUPLICATE, OP_BUNDLE_ABORT, "order 1 at level 1, duplicate");
+    first_then_fail(adds, failing, STATUS_DUPLICATE, OP_BUNDLE_ABORT,
+                    "order 1 at level 1, duplicate");
 
     // the first array of 4 level 2 nodes and of 4 results, then a malformed route
     adds.delete();
@@ -452,7 +459,8 @@ class dmt_trie_tests;
           else operations.push_back(test.make_route_delete(ipv6(8, 64, {$urandom(), $urandom()})));
         end else if (!deletes_only && roll < 45) begin
           dmt_rule route;
-          if (roll < 20) route = ipv4(8, 32, {8'd10, 8'($urandom_range(0, arrays)), 16'($urandom())});
+          if (roll < 20)
+            route = ipv4(8, 32, {8'd10, 8'($urandom_range(0, arrays)), 16'($urandom())});
           else if (roll < 35) route = ipv6(8, 64, {$urandom(), $urandom()});
           else route = test.random_route(8, roll % 2);
           if (touched.exists(route.id()) || model.store[3].committed.exists(route.id())) continue;
@@ -467,8 +475,11 @@ class dmt_trie_tests;
       bundle(operations, abort_bundle ? OP_BUNDLE_ABORT : OP_BUNDLE_COMMIT, closing);
       begin
         int failed = first_failure(operations);
-        string outcome = failed < 0 ? status_name(closing.status()) :
-            status_name(operations[failed].status());
+        string outcome = failed < 0 ? status_name(
+            closing.status()
+        ) : status_name(
+            operations[failed].status()
+        );
         outcomes[outcome] = outcomes.exists(outcome) ? outcomes[outcome] + 1 : 1;
       end
       lone_delete($sformatf("history bundle %0d", b));
@@ -498,9 +509,10 @@ class dmt_trie_tests;
       for (int family = 0; family < 2; family++) begin
         logic [7:0] first = 8'($urandom());
         int length = family == 0 ? 32 : 64;
-        old_routes.push_back(test.make_route(vrf, family, length, {first, 24'($urandom()), $urandom()}));
-        new_routes.push_back(test.make_route(vrf, family, length,
-                                             {first + 8'd128, 24'($urandom()), $urandom()}));
+        old_routes.push_back(test.make_route(
+                             vrf, family, length, {first, 24'($urandom()), $urandom()}));
+        new_routes.push_back(test.make_route(
+                             vrf, family, length, {first + 8'd128, 24'($urandom()), $urandom()}));
       end
     end
     add_all(old_routes, operations);
@@ -517,7 +529,7 @@ class dmt_trie_tests;
     n = operations.size();
     void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
     foreach (operations[i]) void'(test.send(operations[i], 1'b1));
-    commit = test.send(test.make_control(OP_BUNDLE_COMMIT), 1'b1);
+    commit  = test.send(test.make_control(OP_BUNDLE_COMMIT), 1'b1);
     waiting = test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1);
     test.wait_commands(4_000_000);
     expect_all_ok(operations, commit, "1,024 route operations");

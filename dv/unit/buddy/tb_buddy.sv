@@ -10,19 +10,19 @@ module tb_buddy #(
   localparam int unsigned WAIT_CYCLES_MAX = 500;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                alloc_update_ready;
-  logic                                update_alloc_request;
-  lpm_order_t                          update_alloc_order;
-  logic                                alloc_update_done;
-  logic                                alloc_update_ok;
-  logic            [    ADDRESS_W-1:0] alloc_update_base;
-  logic                                alloc_update_free_ready;
-  logic                                update_alloc_free;
-  logic            [    ADDRESS_W-1:0] update_alloc_free_base;
-  lpm_order_t                          update_alloc_free_order;
-  logic            [LPM_FREE_COUNT_W-1:0] alloc_update_free_count;
+  logic                              clk;
+  logic                              rst_n;
+  logic                              alloc_update_ready;
+  logic                              update_alloc_request;
+  lpm_order_t                        update_alloc_order;
+  logic                              alloc_update_done;
+  logic                              alloc_update_ok;
+  logic       [       ADDRESS_W-1:0] alloc_update_base;
+  logic                              alloc_update_free_ready;
+  logic                              update_alloc_free;
+  logic       [       ADDRESS_W-1:0] update_alloc_free_base;
+  lpm_order_t                        update_alloc_free_order;
+  logic       [LPM_FREE_COUNT_W-1:0] alloc_update_free_count;
 
   dmt_buddy_alloc #(
       .LEAVES   (LEAVES),
@@ -50,11 +50,11 @@ module tb_buddy #(
 
   // per-leaf model: full[j][i] is set while every leaf of block i of order j is free, and a
   // maximal block is a full one whose parent is not, which is the block an allocation takes
-  bit     leaf_taken[LEAVES];
-  bit     full[ORDER_MAX+1][LEAVES];
-  bit     maximal[ORDER_MAX+1][int];
+  bit     leaf_taken        [     LEAVES];
+  bit     full              [ORDER_MAX+1] [LEAVES];
+  bit     maximal           [ORDER_MAX+1] [int];
   int     model_free;
-  block_t live[$];
+  block_t live              [          $];
 
   // driver and checker state
   string  test_name;
@@ -71,7 +71,7 @@ module tb_buddy #(
   int     free_ready_low;
 
   // figures
-  int     allocations_ok[ORDER_MAX+1];
+  int     allocations_ok    [ORDER_MAX+1];
   int     allocations_failed[ORDER_MAX+1];
   int     frees;
   int     buddy_merges;
@@ -97,7 +97,7 @@ module tb_buddy #(
 
   function automatic void touch(int base, int order);
     for (int j = 0; j <= order; j++)
-      for (int i = base >> j; i < (base + (1 << order)) >> j; i++) refresh(j, i);
+    for (int i = base >> j; i < (base + (1 << order)) >> j; i++) refresh(j, i);
     for (int j = order; j <= int'(ORDER_MAX); j++) begin
       refresh(j, base >> j);
       refresh(j, (base >> j) ^ 1);
@@ -117,12 +117,13 @@ module tb_buddy #(
 
   function automatic void model_take(int base, int order);
     for (int leaf = base; leaf < base + (1 << order); leaf++) begin
-      if (leaf_taken[leaf]) fail($sformatf("block %0d of order %0d overlaps a live block at leaf %0d",
-                                          base, order, leaf));
+      if (leaf_taken[leaf])
+        fail($sformatf("block %0d of order %0d overlaps a live block at leaf %0d", base, order, leaf
+             ));
       leaf_taken[leaf] = 1'b1;
     end
     for (int j = 0; j <= order; j++)
-      for (int i = base >> j; i < (base + (1 << order)) >> j; i++) full[j][i] = 1'b0;
+    for (int i = base >> j; i < (base + (1 << order)) >> j; i++) full[j][i] = 1'b0;
     for (int j = order + 1; j <= int'(ORDER_MAX); j++) full[j][base>>j] = 1'b0;
     touch(base, order);
     model_free -= 1 << order;
@@ -139,7 +140,7 @@ module tb_buddy #(
     live.delete(index);
     for (int leaf = base; leaf < base + (1 << order); leaf++) leaf_taken[leaf] = 1'b0;
     for (int j = 0; j <= order; j++)
-      for (int i = base >> j; i < (base + (1 << order)) >> j; i++) full[j][i] = 1'b1;
+    for (int i = base >> j; i < (base + (1 << order)) >> j; i++) full[j][i] = 1'b1;
     for (int j = order + 1; j <= int'(ORDER_MAX); j++) begin
       int i = base >> j;
       full[j][i] = full[j-1][2*i] && full[j-1][2*i+1];
@@ -166,7 +167,7 @@ module tb_buddy #(
     for (int base = 0; base < int'(LEAVES); base += 1 << order) begin
       bit clear = 1'b1;
       for (int leaf = base; leaf < base + (1 << order) && clear; leaf++)
-        if (leaf_taken[leaf]) clear = 1'b0;
+      if (leaf_taken[leaf]) clear = 1'b0;
       if (clear) return 1'b1;
     end
     return 1'b0;
@@ -188,9 +189,7 @@ module tb_buddy #(
       frees++;
     end
 
-    if ($isunknown(
-            {alloc_update_ready, alloc_update_done, alloc_update_free_ready}
-        ))
+    if ($isunknown({alloc_update_ready, alloc_update_done, alloc_update_free_ready}))
       fail("ready, done or free ready is unknown after reset");
     if (!initialized) begin
       if (alloc_update_done) fail("done before the allocator was ready");
@@ -224,8 +223,8 @@ module tb_buddy #(
           else if (base % (1 << request_order) != 0)
             fail($sformatf("base %0d is not aligned to order %0d", base, request_order));
           else if (base + (1 << request_order) > int'(LEAVES))
-            fail($sformatf("block %0d of order %0d runs past %0d leaves", base, request_order,
-                           LEAVES));
+            fail($sformatf(
+                 "block %0d of order %0d runs past %0d leaves", base, request_order, LEAVES));
           else begin
             if (predicted_ok && base != predicted_base)
               fail($sformatf(
@@ -245,8 +244,7 @@ module tb_buddy #(
     end
 
     // handshake rules
-    if (alloc_running && alloc_update_ready)
-      fail("ready is high while an allocation runs");
+    if (alloc_running && alloc_update_ready) fail("ready is high while an allocation runs");
     if (!alloc_running && !alloc_update_done && !alloc_update_free_ready) begin
       free_ready_low++;
       if (free_ready_low >= 2) fail("free ready low for two cycles with no allocation running");
@@ -332,8 +330,8 @@ module tb_buddy #(
 
   function automatic int buddy_of(int index);
     foreach (live[i])
-      if (live[i].order == live[index].order && live[i].base == (live[index].base ^ (1 << live[index].order)))
-        return i;
+    if (live[i].order == live[index].order && live[i].base == (live[index].base ^ (1 << live[index].order)))
+      return i;
     return -1;
   endfunction
 
@@ -351,15 +349,23 @@ module tb_buddy #(
       allocate(order, ok_low, low);
       allocate(order, ok_high, high);
       if (!ok_low || !ok_high || (low ^ high) != (1 << order)) begin
-        fail($sformatf("order %0d twice from a fresh state gave %0d and %0d, not two buddies",
-                       order, low, high));
+        fail(
+            $sformatf(
+            "order %0d twice from a fresh state gave %0d and %0d, not two buddies", order, low, high
+            ));
         continue;
       end
       free_pair('{base: high, order: order}, '{base: low, order: order});
       allocate(order + 1, ok_merged, merged);
       if (!ok_merged || merged != (low & ~((2 << order) - 1)))
-        fail($sformatf("order %0d after freeing buddies %0d and %0d gave ok=%b base %0d", order + 1,
-                       low, high, ok_merged, merged));
+        fail($sformatf(
+             "order %0d after freeing buddies %0d and %0d gave ok=%b base %0d",
+             order + 1,
+             low,
+             high,
+             ok_merged,
+             merged
+             ));
       else buddy_merges++;
       free_block(merged, order + 1);
     end
@@ -450,8 +456,9 @@ module tb_buddy #(
       bit ok;
       int base;
       allocate(ORDER_MAX, ok, base);
-      if (!ok || base != 0) fail($sformatf("after freeing everything order %0d gave ok=%b base %0d",
-                                          ORDER_MAX, ok, base));
+      if (!ok || base != 0)
+        fail($sformatf("after freeing everything order %0d gave ok=%b base %0d", ORDER_MAX, ok, base
+             ));
       free_block(base, ORDER_MAX);
     end
   endtask
@@ -512,11 +519,16 @@ module tb_buddy #(
     repeat (4) tick();
     $display("MEASURE buddy leaves=%0d order_max=%0d cycles=%0d init_cycles=%0d resets=%0d",
              LEAVES, ORDER_MAX, cycle, init_cycles, resets);
-    $display("MEASURE buddy frees=%0d merges_checked=%0d adjacent_free_pairs=%0d done_cycles_max=%0d",
-             frees, buddy_merges, adjacent_frees, done_cycles_max);
+    $display(
+        "MEASURE buddy frees=%0d merges_checked=%0d adjacent_free_pairs=%0d done_cycles_max=%0d",
+        frees, buddy_merges, adjacent_frees, done_cycles_max);
     for (int order = 0; order <= int'(ORDER_MAX); order++)
-      $display("MEASURE buddy order=%0d allocated=%0d failed=%0d", order, allocations_ok[order],
-               allocations_failed[order]);
+    $display(
+        "MEASURE buddy order=%0d allocated=%0d failed=%0d",
+        order,
+        allocations_ok[order],
+        allocations_failed[order]
+    );
     if (buddy_merges == 0 && ORDER_MAX > 0) fail("no merge of buddies was checked");
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s %0d errors", test_name, errors);

@@ -535,8 +535,10 @@ class dmt_trie_tests;
     expect_all_ok(operations, commit, "1,024 route operations");
     test.expect_status(waiting, STATUS_OK, "OPEN behind the commit");
     latency = waiting.completion_cycle - commit.last_cycle;
-    $display("MEASURE trie_reopen_cycles=%0d n=%0d bound=%0d", latency, n, 2 * n + 256);
-    if (waiting.done && latency > 2 * n + 256)
+    if (commit.status() != STATUS_OK)
+      $display("MEASURE trie_reopen no commit, the bundle ended %s", status_name(commit.status()));
+    else $display("MEASURE trie_reopen_cycles=%0d n=%0d bound=%0d", latency, n, 2 * n + 256);
+    if (commit.status() == STATUS_OK && waiting.done && latency > 2 * n + 256)
       dmt_report::error($sformatf(
                         "OPEN completed %0d cycles after a commit of %0d route operations, bound %0d",
                         latency,

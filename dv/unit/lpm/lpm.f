@@ -7,9 +7,13 @@ rtl/dmt_lpm_engine.sv
 rtl/dmt_buddy_bitmap.sv
 rtl/dmt_buddy_alloc.sv
 rtl/dmt_lpm_cow.sv
+rtl/dmt_lpm_walk.sv
+rtl/dmt_lpm_space.sv
+rtl/dmt_lpm_copy.sv
 rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/checkers/dmt_lpm_checker.sv
+rtl/checkers/dmt_lpm_space_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
 rtl/checkers/dmt_buddy_checker.sv
 -f dv/models.f

@@ -435,10 +435,12 @@ class dmt_trie_tests;
     probe(base, 8);
   endtask
 
-  // random route bundles at the edge of the trie, each followed by a lone delete
+  // Route bundles at the edge of the trie, each followed by a lone delete. The bundles regrow
+  // a wide array towards the edge, delete most of one so that it shrinks through smaller
+  // blocks with the level full, or mix adds and deletes anywhere.
   task history();
     int arrays;
-    int bundles = 24;
+    int bundles = 32;
     int outcomes[string];
     void'($value$plusargs("bundles=%d", bundles));
     fill_level3(8, arrays);
@@ -448,30 +450,60 @@ class dmt_trie_tests;
       dmt_command closing;
       bit touched[string];
       int count = $urandom_range(1, 40);
-      bit deletes_only = b % 4 == 1;
+      int array_index = arrays > 0 ? $urandom_range(0, arrays - 1) : 0;
       bit abort_bundle = b % 5 == 3;
-      int fail_at = b % 6 == 4 ? $urandom_range(0, count - 1) : -1;
-      for (int i = 0; i < count; i++) begin
-        dmt_rule rule = model.store[3].random_rule();
-        int roll = $urandom_range(0, 99);
-        if (i == fail_at) begin
-          if (rule != null && roll < 50) operations.push_back(test.make_route_add(rule));
-          else operations.push_back(test.make_route_delete(ipv6(8, 64, {$urandom(), $urandom()})));
-        end else if (!deletes_only && roll < 45) begin
-          dmt_rule route;
-          if (roll < 20)
-            route = ipv4(8, 32, {8'd10, 8'($urandom_range(0, arrays)), 16'($urandom())});
-          else if (roll < 35) route = ipv6(8, 64, {$urandom(), $urandom()});
-          else route = test.random_route(8, roll % 2);
+
+      if (b % 4 == 0) begin
+        for (int i = 0; i < count; i++) begin
+          dmt_rule route = ipv4(8, 32, {8'd10, 8'(array_index), 16'($urandom())});
           if (touched.exists(route.id()) || model.store[3].committed.exists(route.id())) continue;
           touched[route.id()] = 1'b1;
           operations.push_back(test.make_route_add(route));
-        end else if (rule != null && !touched.exists(rule.id())) begin
-          touched[rule.id()] = 1'b1;
-          operations.push_back(test.make_route_delete(rule));
-          if (!deletes_only && roll > 90) operations.push_back(test.make_route_add(rule));
+        end
+      end else if (b % 4 == 1) begin
+        dmt_rule members[$];
+        foreach (model.store[3].committed[id]) begin
+          dmt_rule rule = model.store[3].committed[id];
+          if (rule.vrf == 8 && rule.family == 0 && rule.length == 32 &&
+              rule.prefix[63:48] == {8'd10, 8'(array_index)})
+            members.push_back(rule);
+        end
+        members.shuffle();
+        count = $urandom_range(10, 70);
+        for (int i = 0; i < count && i < members.size(); i++)
+        operations.push_back(test.make_route_delete(members[i]));
+      end else begin
+        for (int i = 0; i < count; i++) begin
+          dmt_rule rule = model.store[3].random_rule();
+          int roll = $urandom_range(0, 99);
+          if (roll < 45) begin
+            dmt_rule route;
+            if (roll < 20)
+              route = ipv4(8, 32, {8'd10, 8'($urandom_range(0, arrays)), 16'($urandom())});
+            else if (roll < 35) route = ipv6(8, 64, {$urandom(), $urandom()});
+            else route = test.random_route(8, roll % 2);
+            if (touched.exists(route.id()) || model.store[3].committed.exists(route.id())) continue;
+            touched[route.id()] = 1'b1;
+            operations.push_back(test.make_route_add(route));
+          end else if (rule != null && !touched.exists(rule.id())) begin
+            touched[rule.id()] = 1'b1;
+            operations.push_back(test.make_route_delete(rule));
+            if (roll > 90) operations.push_back(test.make_route_add(rule));
+          end
         end
       end
+
+      // a duplicate add or a delete of an absent route somewhere in the bundle
+      if (b % 6 == 4) begin
+        dmt_rule rule = model.store[3].random_rule();
+        dmt_command failing = rule != null && b % 12 == 4 ? test.make_route_add(
+            rule
+        ) : test.make_route_delete(
+            ipv6(8, 64, {$urandom(), $urandom()})
+        );
+        operations.insert($urandom_range(0, operations.size()), failing);
+      end
+
       bundle(operations, abort_bundle ? OP_BUNDLE_ABORT : OP_BUNDLE_COMMIT, closing);
       begin
         int failed = first_failure(operations);

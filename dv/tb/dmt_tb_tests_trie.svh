@@ -282,17 +282,22 @@ class dmt_trie_tests;
     dmt_rule kept[$];
     logic [15:0] free[9];
 
-    // six root child arrays of 256 level 1 nodes
+    // Six root child arrays of 256 level 1 nodes, each grown in two bundles. One bundle from 1
+    // to 256 would hold the final block, its garbage and a reserve block of every order at
+    // once, which the memory does not have room for next to five full arrays.
     for (int v = 0; v < 6; v++) begin
       dmt_rule routes[$];
-      dmt_command operations[$];
-      dmt_command closing;
       for (int b = 0; b < 256; b++)
       routes.push_back(ipv4(50 + v, 16, {8'(b), 8'($urandom()), 16'h0}));
       routes.shuffle();
-      add_all(routes, operations);
-      bundle(operations, OP_BUNDLE_COMMIT, closing);
-      expect_all_ok(operations, closing, $sformatf("256 /16 routes of VRF %0d", 50 + v));
+      for (int half = 0; half < 2; half++) begin
+        dmt_command operations[$];
+        dmt_command closing;
+        for (int i = 128 * half; i < 128 * half + 128; i++)
+        operations.push_back(test.make_route_add(routes[i]));
+        bundle(operations, OP_BUNDLE_COMMIT, closing);
+        expect_all_ok(operations, closing, $sformatf("128 /16 routes of VRF %0d", 50 + v));
+      end
       read_free($sformatf("trie_shrink_regrow filled=%0d", v + 1), free);
       probe(routes, 8);
     end
@@ -304,7 +309,7 @@ class dmt_trie_tests;
       if (model.store[3].committed[id].vrf == 50 + v)
         routes.push_back(model.store[3].committed[id]);
       routes.shuffle();
-      kept.push_back(routes.pop_back());
+      if (routes.size() > 0) kept.push_back(routes.pop_back());
       delete_in_bundles(routes, $sformatf("trie_shrink_regrow vrf=%0d", 50 + v));
       read_free($sformatf("trie_shrink_regrow shrunk=%0d", v + 1), free);
     end

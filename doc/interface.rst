@@ -421,12 +421,16 @@ array into a new block, and the old block is freed by the sweep after the
 commit. Blocks that a bundle allocates are freed by its rollback. An array
 that a bundle has already copied is edited in place while it keeps its block
 size, and is otherwise copied again, and the outgrown block is also freed only
-when the bundle ends. A bundle therefore holds, besides the arrays of both
-sets, less garbage in each memory than the final size of the arrays it grew.
+when the bundle ends. Each route operation therefore leaves at most one block
+of garbage in each memory until the bundle ends. A route added and deleted
+again in one bundle leaves its copies behind as garbage too, so a bundle of
+many operations on the same arrays can fail with NO_RESOURCES while its final
+rule set would fit.
 
 Each memory of levels 1 to 7 and the result memory keeps a reserve of one
 block of every size at which the committed set holds an array. Level 0 keeps
-no reserve, because 512 roots and one copy of each fit its 1,024 nodes. An add
+no reserve, because 512 roots and one copy of each fit its 1,024 nodes, so a
+bundle that changes each root once never runs out of level 0 nodes. An add
 never uses a reserve block. An add or a delete that creates the first array of
 a size must set that size's reserve block aside from the free blocks too, and
 otherwise fails with NO_RESOURCES. A delete places every array it changes in
@@ -435,19 +439,26 @@ its size would need, is not free, it places the array in the reserve block of
 the array's present size instead, and the sweep refills the reserve from the
 block the delete retired. An array that has shrunk to half that size takes the
 lower half of the reserve block, and the sweep keeps the upper half as the
-reserve block of the smaller size or frees it. A bundle whose only route
-operation is one ROUTE_DELETE of a present route therefore completes OK after
-any history. A bundle of several route operations may fail with NO_RESOURCES
-and then leaves nothing visible. The reserve takes at most 511 nodes of each
-level memory and 1,023 results, and these count against the sizes above.
+reserve block of the smaller size or frees it. In a bundle whose only route
+operation is one ROUTE_DELETE of a present route, that delete therefore never
+fails with NO_RESOURCES, whatever the history. In a bundle of several route
+operations, whether an operation fails with NO_RESOURCES depends on where
+earlier blocks were placed, which this specification leaves open, and the
+failed bundle leaves nothing visible. The reserve takes at most 511 nodes of
+each level memory and 1,023 results, and these count against the sizes above.
 
 ``LPM_FREE_NODES(l)`` and ``LPM_FREE_RESULTS`` count the nodes and results in
 free blocks. Blocks of arrays in either set, blocks waiting for the sweep and
 reserve blocks are not free. The counts change when a route operation
 completes OK, while a sweep or rollback runs and in the 24 cycles after it,
 when the reserve blocks of sizes the committed set no longer holds are freed.
-A failed route operation leaves them unchanged. After the rollback of a bundle
-they are back at their values before the bundle opened.
+While a route operation runs they may also count the blocks it holds as
+taken, and a failed route operation leaves them as they were before it. After
+the rollback of a bundle, and those 24 cycles, they are back at their values
+before the bundle opened. Once no bundle is open and no walk runs, a memory's
+count equals its size less the blocks of the committed arrays and less one
+reserve block of each size that the committed arrays use (level 0 has no
+reserve).
 
 Registers
 ---------

@@ -328,7 +328,9 @@ and ``ORDER_MAX`` (0, 8 and 9). A block of order m holds 2^m leaves and its
 base is a multiple of 2^m. The free state is one bitmap per order, one bit per
 aligned block of that order that is free as a whole and whose buddy is not,
 kept as words with a summary bit per word that is set when the word has a set
-bit. Nothing in the allocator grows with leaves times orders.
+bit. Nothing in the allocator grows with leaves times orders. These bitmaps
+take the place of a free list, because they find a block of any order and
+merge buddies on a free without searching.
 
 Bitmaps above 4,096 bits (orders 0 and 1 of the result allocator) sit in one
 ``dmt_ram_sp`` per order, with 64 blocks to a word. The other orders are held

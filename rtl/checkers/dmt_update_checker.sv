@@ -495,7 +495,7 @@ bind dmt_update_engine dmt_update_checker u_dmt_update_checker (
     .aclupd_walk_ready       (aclupd_bundle_walk_ready),
     .lpmupd_start            (command_lpmupd_start),
     .lpmupd_command          (command_lpmupd_command),
-    .lpmupd_idle             (lpmupd_walk_ready),
+    .lpmupd_idle             (lpmupd_idle),
     .lpmupd_log_append       (lpmupd_command_log_append),
     .lpmupd_walk_ready       (lpmupd_bundle_walk_ready),
     .upd_lpm_node_req_valid  (upd_lpm_node_req_valid),

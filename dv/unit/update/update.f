@@ -20,6 +20,7 @@ rtl/dmt_acl_update.sv
 rtl/dmt_lpm_level.sv
 rtl/dmt_lpm_engine.sv
 rtl/dmt_buddy_bitmap.sv
+rtl/dmt_buddy_pair.sv
 rtl/dmt_buddy_alloc.sv
 rtl/dmt_lpm_cow.sv
 rtl/dmt_lpm_walk.sv

@@ -39,3 +39,4 @@ SYNTH_TIMING_CHECK = grep -q 'FLOW-040.*is met' $(SYNTH_DIR)/synth.log && \
 # tools that make ci needs, with their versions
 FLOW_CI_TOOLS = poppy gatesyn
 FLOW_CI_VERSIONS = poppy --version; gatesyn --version
+include tools/pnr.mk

@@ -50,7 +50,7 @@ ifneq ($(wildcard $(MODELS_MK)),)
 include $(MODELS_MK)
 endif
 
-.PHONY: help check-tools lint test elab model mutants synth ci coverage formal pnr clean
+.PHONY: help check-tools lint test elab model mutants synth ci coverage formal pnr pnr-units pnr-gate clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on every shipped build"
@@ -63,7 +63,8 @@ help:
 	@echo "make synth     full-size synthesis at the slow corner"
 	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests and the register test"
 	@echo "make formal    the SymbiYosys proofs of dv/formal (make formal-faults plants their faults)"
-	@echo "make pnr       not yet built"
+	@echo "make pnr       synthesis, layout and equivalence of each unit of PNR_UNITS, and the gate-level test"
+	@echo "make pnr-units the layout of PNR_UNITS alone; make pnr-gate the gate-level test alone"
 	@echo "make clean     remove $(BUILD_DIR)"
 	@echo "Output goes to BUILD_DIR ($(BUILD_DIR)); the tools of each step are listed in tools/README.rst."
 
@@ -138,7 +139,33 @@ coverage:
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 pnr:
-	@echo "$@: not yet built" >&2; exit 1
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	cat $(PNR_DIR)/summary.txt; \
+	if [ $$status -ne 0 ]; then echo "pnr: failed" >&2; exit 1; fi; \
+	echo "pnr: every unit routed clean with met timing and proved equal, and the gate-level test passed"
+
+pnr-units:
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/summary.txt
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  start=$$SECONDS; \
+	  $(PNR_UNIT_CMD) $$unit $(PNR_DIR)/$$unit || status=1; \
+	  echo "wall_seconds $$((SECONDS - start))" >> $(PNR_DIR)/$$unit/figures.txt; \
+	  sed "s/^/$$unit /" $(PNR_DIR)/$$unit/figures.txt >> $(PNR_DIR)/summary.txt; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "pnr-units: failed, see $(PNR_DIR)/summary.txt" >&2; exit 1; fi
+
+pnr-gate:
+	@mkdir -p $(PNR_GATE_DIR)
+	$(PNR_GATE_SYNTH_CMD) > $(PNR_GATE_DIR)/synth.log 2>&1
+	@grep -h 'FLOW-04[0246]' $(PNR_GATE_DIR)/synth.log || true
+	@printf '%s\n' $(PNR_GATE_FILES) '-f dv/gate/gate.f' > $(PNR_GATE_DIR)/gate.f
+	$(PYTHON) dv/run_tests.py --tests $(TESTS_LIST) --known /dev/null \
+	  --sim '$(PNR_GATE_SIM_CMD)' --random-state '' \
+	  --build $(PNR_GATE_DIR)/test --jobs 1 --timeout $(PNR_GATE_TIMEOUT) --only $(PNR_GATE_TEST)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,45 @@
+export PLATFORM = asap7
+export DESIGN_NICKNAME = dmt
+export DESIGN_NAME ?= dmt_cpl_tx
+
+export PNR_CONFIG_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
+export DMT_ROOT := $(realpath $(PNR_CONFIG_DIR)/../..)
+
+export VERILOG_FILES = $(addprefix $(DMT_ROOT)/,$(shell sed -e 's://.*::' $(DMT_ROOT)/rtl/dmt.f))
+export SDC_FILE = $(PNR_CONFIG_DIR)/constraint.sdc
+
+# every macro that rtl/dmt_ram_sp.sv can select
+DMT_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
+	fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach macro,$(DMT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DMT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner for the flow, both corners for timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# The exact-match engine has some 12,000 port bits, more than the edges of its
+# die hold at the default spacing of two tracks.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# timing repair
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 5
+export TNS_END_PERCENT = 100
+
+# The reset port has no buffer tree until placement, so it is left untimed
+# through the floorplan repair and timed again from placement on.
+export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_timed.tcl
+
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff.tcl

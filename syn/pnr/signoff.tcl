@@ -1,0 +1,63 @@
+set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# worst slack per corner
+foreach corner $::env(CORNERS) {
+  puts $signoff_file [format "setup_slack %s %.2f" $corner [sta::worst_slack -max -corner $corner]]
+  puts $signoff_file [format "hold_slack %s %.2f" $corner [sta::worst_slack -min -corner $corner]]
+}
+
+# routed and unrouted signal nets
+set routed_nets 0
+set unrouted_nets {}
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    lappend unrouted_nets [$net getName]
+  } else {
+    incr routed_nets
+  }
+}
+puts $signoff_file "routed_nets $routed_nets"
+puts $signoff_file "unrouted_nets [llength $unrouted_nets]"
+foreach name [lrange $unrouted_nets 0 19] {
+  puts $signoff_file "unrouted_net $name"
+}
+
+# size
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set cell_area 0.0
+set macros 0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+  if { [$master isBlock] } {
+    incr macros
+    set macro_area [expr { $macro_area + $area }]
+  } elseif { ![regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]] } {
+    incr cells
+    set cell_area [expr { $cell_area + $area }]
+  }
+}
+set die [$block getDieArea]
+puts $signoff_file "cells $cells"
+puts $signoff_file [format "cell_area_um2 %.1f" $cell_area]
+puts $signoff_file "macros $macros"
+puts $signoff_file [format "macro_area_um2 %.1f" $macro_area]
+puts $signoff_file [format "die_area_um2 %.1f" \
+  [expr { double([$die dx]) * [$die dy] / $dbu / $dbu }]]
+
+puts $signoff_file "end"
+close $signoff_file
+
+report_checks -path_delay max -corner WC -group_path_count 1 -fields {slew cap fanout} \
+  > $::env(REPORTS_DIR)/6_worst_setup_WC.rpt
+report_checks -path_delay min -corner BC -group_path_count 1 -fields {slew cap fanout} \
+  > $::env(REPORTS_DIR)/6_worst_hold_BC.rpt

@@ -5,7 +5,7 @@
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_CONFIG = syn/pnr/config.mk
 PNR_SDC = syn/pnr/constraint.sdc
-PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_bundle_ctrl dmt_em_engine
+PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_key_builder dmt_bundle_ctrl dmt_em_engine dmt_buddy_alloc
 PNR_JOBS ?= $(JOBS)
 PNR_EQ_BUDGET ?= 3600
 PNR_CELL_LIBS = $(SYNTH_CELL_LIBS)
@@ -17,21 +17,14 @@ PNR_ENV = PNR_CONFIG='$(PNR_CONFIG)' PNR_SDC='$(PNR_SDC)' RTL_FILELIST='$(RTL_FI
 	PNR_DONT_USE='$(PNR_DONT_USE)' FLOW_HOME='$(FLOW_HOME)' PNR_EQ_BUDGET='$(PNR_EQ_BUDGET)'
 PNR_UNIT_CMD = $(PNR_ENV) tools/pnr_unit.sh
 
-# gate-level test of the whole block, synthesized at full size
+# gate-level test of the full-size netlist of make synth
 PNR_GATE_DIR = $(PNR_DIR)/gate
 PNR_GATE_TEST ?= top_smoke
 PNR_GATE_TIMEOUT ?= 7200
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-PNR_GATE_SYNTH_CMD = gatesyn --top $(TOP) --threads $(PNR_JOBS) --reset rst_n --same-polarity \
-	$(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
-	$(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
-	--sdc $(SDC) \
-	--stat $(PNR_GATE_DIR)/$(TOP).stat \
-	-o $(PNR_GATE_DIR)/$(TOP).v \
-	-f $(RTL_FILELIST)
 PNR_GATE_SIM_CMD = poppy sim --threads $(PNR_JOBS) -nospecify \
 	-f $(PNR_GATE_DIR)/gate.f --top {top} --seed {seed} {plusargs}
-PNR_GATE_FILES = $(PNR_GATE_DIR)/$(TOP).v $(ASAP7_CELL_MODELS)
+PNR_GATE_FILES = $(SYNTH_DIR)/$(TOP).v $(ASAP7_CELL_MODELS)
 
 FLOW_PNR_VERSIONS = laypnr -version; eqcheck --version

@@ -158,10 +158,13 @@ pnr-units:
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr-units: failed, see $(PNR_DIR)/summary.txt" >&2; exit 1; fi
 
-pnr-gate:
+# the gate-level test takes the netlist of make synth, which it rebuilds if the RTL is newer
+$(SYNTH_DIR)/$(TOP).v: $(shell sed -e 's://.*::' $(RTL_FILELIST)) $(SDC)
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1
+
+pnr-gate: $(SYNTH_DIR)/$(TOP).v
 	@mkdir -p $(PNR_GATE_DIR)
-	$(PNR_GATE_SYNTH_CMD) > $(PNR_GATE_DIR)/synth.log 2>&1
-	@grep -h 'FLOW-04[0246]' $(PNR_GATE_DIR)/synth.log || true
 	@printf '%s\n' $(PNR_GATE_FILES) '-f dv/gate/gate.f' > $(PNR_GATE_DIR)/gate.f
 	$(PYTHON) dv/run_tests.py --tests $(TESTS_LIST) --known /dev/null \
 	  --sim '$(PNR_GATE_SIM_CMD)' --random-state '' \

@@ -12,9 +12,9 @@ module dmt_gate_known (
     input logic irq
 );
 
-  logic     reset_seen = 1'b0;
-  logic     released = 1'b0;
-  int       checked_cycles = 0;
+  logic       reset_seen = 1'b0;
+  logic       released = 1'b0;
+  int         checked_cycles = 0;
   logic [8:0] controls;
 
   assign controls = {

@@ -148,6 +148,7 @@ pnr:
 
 pnr-units:
 	@mkdir -p $(PNR_DIR)
+	@$(FLOW_PNR_VERSIONS)
 	@rm -f $(PNR_DIR)/summary.txt
 	@status=0; \
 	for unit in $(PNR_UNITS); do \

@@ -52,7 +52,7 @@ ifneq ($(wildcard $(MODELS_MK)),)
 include $(MODELS_MK)
 endif
 
-.PHONY: help check-tools lint test capacity elab model mutants synth ci coverage formal pnr clean
+.PHONY: help check-tools lint test capacity elab model mutants synth ci coverage formal pnr pnr-units pnr-gate clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on every shipped build"
@@ -66,7 +66,8 @@ help:
 	@echo "make synth     full-size synthesis at the slow corner"
 	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests and the register test"
 	@echo "make formal    the SymbiYosys proofs of dv/formal (make formal-faults plants their faults)"
-	@echo "make pnr       not yet built"
+	@echo "make pnr       synthesis, layout and equivalence of each unit of PNR_UNITS, and the gate-level test"
+	@echo "make pnr-units the layout of PNR_UNITS alone; make pnr-gate the gate-level test alone"
 	@echo "make clean     remove $(BUILD_DIR)"
 	@echo "Output goes to BUILD_DIR ($(BUILD_DIR)); the tools of each step are listed in tools/README.rst."
 
@@ -147,7 +148,37 @@ coverage:
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 pnr:
-	@echo "$@: not yet built" >&2; exit 1
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	cat $(PNR_DIR)/summary.txt; \
+	if [ $$status -ne 0 ]; then echo "pnr: failed" >&2; exit 1; fi; \
+	echo "pnr: every unit routed clean with met timing and proved equal, and the gate-level test passed"
+
+pnr-units:
+	@mkdir -p $(PNR_DIR)
+	@$(FLOW_PNR_VERSIONS)
+	@rm -f $(PNR_DIR)/summary.txt
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  start=$$SECONDS; \
+	  $(PNR_UNIT_CMD) $$unit $(PNR_DIR)/$$unit || status=1; \
+	  echo "wall_seconds $$((SECONDS - start))" >> $(PNR_DIR)/$$unit/figures.txt; \
+	  sed "s/^/$$unit /" $(PNR_DIR)/$$unit/figures.txt >> $(PNR_DIR)/summary.txt; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "pnr-units: failed, see $(PNR_DIR)/summary.txt" >&2; exit 1; fi
+
+# the gate-level test takes the netlist of make synth, which it rebuilds if the RTL is newer
+$(SYNTH_DIR)/$(TOP).v: $(shell sed -e 's://.*::' $(RTL_FILELIST)) $(SDC)
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1
+
+pnr-gate: $(SYNTH_DIR)/$(TOP).v
+	@mkdir -p $(PNR_GATE_DIR)
+	@printf '%s\n' $(PNR_GATE_FILES) '-f dv/gate/gate.f' > $(PNR_GATE_DIR)/gate.f
+	$(PYTHON) dv/run_tests.py --tests $(TESTS_LIST) --known /dev/null \
+	  --sim '$(PNR_GATE_SIM_CMD)' --random-state '' \
+	  --build $(PNR_GATE_DIR)/test --jobs 1 --timeout $(PNR_GATE_TIMEOUT) --only $(PNR_GATE_TEST)
 
 clean:
 	rm -rf $(BUILD_DIR)

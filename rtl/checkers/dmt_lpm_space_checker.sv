@@ -82,6 +82,10 @@ module dmt_lpm_space_checker
   a_reserve_matches_arrays :
   assert property ($fell(scan_q) |-> &matched);
 
+  // the free counts settle within 24 cycles of the end of a walk
+  a_release_in_time :
+  assert property (update_space_walk_end |-> ##[1:23] !scan_q && !pending_q);
+
   a_scan_after_walk :
   assert property (scan_q |-> !update_space_walk);
 

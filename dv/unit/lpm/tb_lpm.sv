@@ -170,6 +170,9 @@ module tb_lpm;
   int unsigned     reserve_takes;
   int unsigned     trimmed_takes;
   lpm_blocks_t     last_blocks;
+  bit              walk_gaps = 1'b1;
+  int unsigned     walk_records;
+  longint unsigned walk_cycles;
 
   function automatic int unsigned length_max(bit family);
     return family ? LPM_IPV6_LENGTH_MAX : LPM_IPV4_LENGTH_MAX;
@@ -375,17 +378,23 @@ module tb_lpm;
   endtask
 
   task automatic present_walk(bit sweep);
+    longint unsigned start;
+    start = cycle;
     foreach (log_records[i]) begin
       walk_write_t walk;
       walk = '0;
       walk.kind = log_records[i].kind;
       walk.entry = log_records[i].entry;
       walk.entry.flags = sweep ? FLAGS_ACTIVE : FLAGS_EMPTY;
-      repeat ($urandom_range(1, 0)) @(posedge clk);
+      if (walk_gaps) repeat ($urandom_range(1, 0)) @(posedge clk);
       upd_lpm_walk_write <= walk;
       upd_lpm_walk_valid <= 1'b1;
       do @(posedge clk); while (!lpm_upd_walk_ready);
       upd_lpm_walk_valid <= 1'b0;
+    end
+    if (!walk_gaps) begin
+      walk_records = log_records.size();
+      walk_cycles  = cycle - start;
     end
     @(posedge clk);
   endtask
@@ -450,6 +459,7 @@ module tb_lpm;
     status_e expected;
     int unsigned took;
     bit bad;
+    bit log_full;
     root_number = root_of(vrf, family);
     key = make_key(length, prefix);
     bad = length > length_max(family) || (add && !(action.goto_table inside {3'd4, 3'd5, 3'd7}));
@@ -457,13 +467,15 @@ module tb_lpm;
       status = STATUS_BUNDLE_FAILED;
       return;
     end
+    // judged before the operation appends its own record
+    log_full = force_log_full || log_records.size() >= LOG_DEPTH;
     issue(route_command(add, vrf, family, length, prefix, action), status, took);
     if (verbose) begin
       $display("%0d: route %s vrf %0d family %0d /%0d %h: %s in %0d cycles", cycle,
                add ? "add" : "delete", vrf, family, length, prefix, status.name(), took);
     end
     if (bad) expected = STATUS_BAD_COMMAND;
-    else if (force_log_full || log_records.size() >= LOG_DEPTH) expected = STATUS_LOG_FULL;
+    else if (log_full) expected = STATUS_LOG_FULL;
     else if (add && new_set[root_number].exists(key)) expected = STATUS_DUPLICATE;
     else if (!add && !new_set[root_number].exists(key)) expected = STATUS_NOT_FOUND;
     else expected = STATUS_OK;
@@ -1124,6 +1136,7 @@ module tb_lpm;
     route_t route;
     int unsigned failures;
     string text;
+    route_t routes[$];
     delete_all("deep start");
     use_roots(16);
     failures = 0;
@@ -1133,6 +1146,7 @@ module tb_lpm;
       route.family = i % 3 != 0;
       route.length = route.family ? 64 : 32;
       route.prefix = {$urandom, $urandom} & prefix_mask(route.length);
+      routes.push_back(route);
       add_route(route, status);
       if (status != STATUS_OK) begin
         failures++;
@@ -1146,6 +1160,26 @@ module tb_lpm;
     text = "";
     for (int unsigned m = 0; m < MEMORIES; m++) text = {text, $sformatf(" %0d", free_of(m))};
     $display("deep: free after the sweep:%s", text);
+
+    // a sweep of 1,024 records presented back to back takes one record at
+    // least every second cycle
+    if (failures == 0) begin
+      bundle_open_task();
+      foreach (routes[i]) begin
+        delete_route(routes[i], status);
+        expect_status(status, STATUS_OK, "deep delete");
+        add_route(routes[i], status);
+        expect_status(status, STATUS_OK, "deep add again");
+      end
+      walk_gaps = 1'b0;
+      bundle_commit();
+      walk_gaps = 1'b1;
+      $display("deep: sweep of %0d records in %0d cycles", walk_records, walk_cycles);
+      if (walk_cycles > 2 * walk_records + 2 * MEMORIES) begin
+        errors++;
+        $error("sweep of %0d records took %0d cycles", walk_records, walk_cycles);
+      end
+    end
   endtask
 
   // four /16s under every root fill level 1 with child arrays of four; lone

@@ -792,6 +792,7 @@ module tb;
   endfunction
 
   function automatic void route_usage(output int unsigned used[ROUTE_MEMORIES]);
+    bit sizes[ROUTE_MEMORIES][int unsigned];
     int unsigned children[node_key_t];
     int unsigned results[node_key_t];
     bit nodes[node_key_t];
@@ -825,8 +826,16 @@ module tb;
     end
     foreach (children[node]) begin
       used[node[LPM_ADDRESS_W+:LPM_LEVEL_W]+1] += power_of_two_above(children[node]);
+      sizes[node[LPM_ADDRESS_W+:LPM_LEVEL_W]+1][power_of_two_above(children[node])] = 1'b1;
     end
-    foreach (results[node]) used[LPM_LEVELS] += power_of_two_above(results[node]);
+    foreach (results[node]) begin
+      used[LPM_LEVELS] += power_of_two_above(results[node]);
+      sizes[LPM_LEVELS][power_of_two_above(results[node])] = 1'b1;
+    end
+    // a reserve block of every size in use, except at level 0
+    for (int unsigned m = 1; m < ROUTE_MEMORIES; m++) begin
+      foreach (sizes[m][size]) used[m] += size;
+    end
   endfunction
 
   function automatic int unsigned route_capacity(int unsigned memory);
@@ -984,7 +993,8 @@ module tb;
   task automatic settle_and_check();
     int unsigned found[EM_TABLES];
     wait (bundle_upd_state == BUNDLE_IDLE);
-    repeat (4) @(posedge clk);
+    // unused reserve blocks are freed in the 24 cycles after a walk
+    repeat (24) @(posedge clk);
     foreach (mirror[index]) begin
       em_entry_t entry = mirror[index];
       int way = index % EM_WAYS;

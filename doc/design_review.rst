@@ -195,3 +195,49 @@ redesigned and the new plan was reviewed again in the same way.
      - The interface specification counts the reserve, up to 511 nodes per
        level and 1,023 results, against the memory sizes.
      - The interface specification, section "Route table".
+   * - A delete that falls back to the reserve block of the array's present
+       size leaves an array whose entry count implies half that size, so
+       the later retire of the array frees only half of the block.
+     - serious
+     - The record marks such a block as trimmed. The array takes the lower
+       half, and the sweep keeps the upper half as the reserve block of the
+       smaller size or frees it.
+     - ``lpm_churn`` (fallbacks and trimmed blocks with level 1 full),
+       ``top_trie_level_full``.
+   * - The reserve blocks released after a walk overlap the next bundle: an
+       OPEN right behind a commit and an ABORT right behind the OPEN start a
+       second release while the first runs, which can free a block twice
+       and leaves the free counts off.
+     - serious
+     - No command starts, and no ABORT or closing command of a failed
+       bundle completes, while a release runs.
+     - ``top_trie_release_race``.
+   * - A route record can free two blocks of the result memory (a retired
+       block and the upper half of a trimmed one), so the walk takes some
+       records in four cycles and the reopen budget is not shown to hold.
+     - minor
+     - The level allocators take a free in every cycle, so only records of
+       the result memory cost more, at most nine of them by two cycles.
+       With the release of at most 24 cycles this stays inside 2N + 256.
+     - ``top_trie_reopen`` (1,650 cycles at N = 1,024).
+   * - The stated garbage bound is wrong: a route added and deleted again in
+       one bundle leaves a copy behind each time, so such churn exhausts a
+       level while the final rule set is unchanged. The same holds for
+       level 0 roots.
+     - minor
+     - The interface specification states at most one garbage block per
+       operation and memory, and that such bundles can fail with
+       NO_RESOURCES and leave nothing visible.
+     - The interface specification, section "Route table".
+   * - The free counts dip while a failing route operation holds its
+       blocks, against the rule that a failed operation leaves them
+       unchanged. NO_RESOURCES in a bundle of several route operations
+       depends on block placement, which is not specified, and the
+       lone-delete rule read as if no other failure could end the bundle.
+     - minor
+     - The interface specification says a read may count the blocks of a
+       running operation, that NO_RESOURCES in such bundles depends on
+       placement, that the lone delete never fails with NO_RESOURCES, and
+       gives the free count of an idle memory.
+     - The interface specification, section "Route table";
+       ``top_trie_failed_first_order``, ``top_trie_history``.

@@ -316,7 +316,8 @@ task dmt_test::test_registers();
   check_all_registers();
 endtask
 
-// a counter read under traffic: exact for counters of port events, bounded for table counters
+// a counter read under traffic: exact for counters of keys and results, bounded for table
+// counters, which count as the packet executes the table
 task dmt_test::check_live_counter(logic [15:0] address, longint not_before, output bit checked,
                                   output longint accepted);
   logic [31:0] data;
@@ -340,8 +341,8 @@ task dmt_test::check_live_counter(logic [15:0] address, longint not_before, outp
   data = request.read_data;
   in_flight = request.snapshot[LIVE_KEYS] - request.snapshot[LIVE_RESULTS];
 
-  // An event of the read's cycle is not counted yet, one of the cycle before may be, and one
-  // two cycles back is counted.
+  // A key or result of cycle r - 2 or earlier is counted by a read taken in cycle r, and one of
+  // cycle r - 1 or r is not.
   case (offset)
     'h020:   index = LIVE_OVERRUNS;
     'h030:   index = LIVE_RESULTS;
@@ -351,7 +352,7 @@ task dmt_test::check_live_counter(logic [15:0] address, longint not_before, outp
   endcase
   if (index >= 0) begin
     low = request.snapshot_older[index];
-    high = request.snapshot[index];
+    high = low;
     last_event = request.snapshot_last[index];
   end else begin
     int t = (offset - 'h100) / 16;
@@ -467,8 +468,8 @@ task dmt_test::test_counters();
   cycles(100);
   quiesce();
 
-  // reads in the cycle of a dropped key or a result, and one and two cycles after it: not
-  // counted, counted or not, counted
+  // reads in the cycle of a dropped key or a result and one cycle after it do not count it, and
+  // a read two cycles after it does
   for (int k = 0; k < 3; k++) begin
     for (int which = 0; which < 2; which++) begin
       longint event_cycle = env.cycle + 8;

@@ -101,6 +101,14 @@ class dmt_model;
   int acl_table_full[2];
   int acl_bucket_cache[string];
 
+  // Exact-match slot holders by candidate bucket pair. Entries of one pair can only sit in its
+  // two buckets or in the stash, so once they fill all of those an add of the pair must fail.
+  int em_holders[TABLE_COUNT][int];
+  int bundle_em_added[TABLE_COUNT][$];
+  int bundle_em_deleted[TABLE_COUNT][$];
+  int bundle_em_cancelled[TABLE_COUNT][$];
+  int em_pair_full;
+
   // ACL lookups of checked results with several matching rules, and ties among them
   bit counting;
   int acl_multiple_matches;
@@ -178,6 +186,11 @@ class dmt_model;
       bundle_adds[t]   = 0;
     end
     bundle_policy = policy_history[epoch].copy();
+    for (int t = 0; t < int'(TABLE_COUNT); t++) begin
+      bundle_em_added[t].delete();
+      bundle_em_deleted[t].delete();
+      bundle_em_cancelled[t].delete();
+    end
     bundle_ops = 0;
     bundle_freed_slot = 1'b0;
     bundle_route_ops = 0;
@@ -192,6 +205,7 @@ class dmt_model;
       miss_count[t] = 0;
       pool[t].delete();
       recent[t].delete();
+      em_holders[t].delete();
     end
     for (int a = 0; a < 2; a++) begin
       for (int m = 0; m < int'(ACL_MASKS); m++) acl_mask[a][m] = '0;
@@ -331,6 +345,42 @@ class dmt_model;
       acl_released[a].delete();
       acl_cancelled[a].delete();
       if (store[t].count() == 0 && !acl_exact[a]) acl_slots_clear(a);
+    end
+  endfunction
+
+  // exact-match slots
+
+  function int em_pair(int t, key_t key);
+    return (em_bucket(t, key, 0) << 16) | em_bucket(t, key, 1);
+  endfunction
+
+  function int em_pair_holders(int t, key_t key);
+    int pair = em_pair(t, key);
+    return em_holders[t].exists(pair) ? em_holders[t][pair] : 0;
+  endfunction
+
+  // 1: an add of the key cannot fit, 0: it may, -1: an add cancelled in this bundle decides
+  function int em_pair_blocked(int t, key_t key);
+    int pair = em_pair(t, key);
+    int limit = int'(EM_BANKS * EM_WAYS + EM_STASH);
+    int holders = em_pair_holders(t, key);
+    if (holders < limit) return 0;
+    foreach (bundle_em_cancelled[t][i]) if (bundle_em_cancelled[t][i] == pair) holders--;
+    return holders >= limit ? 1 : -1;
+  endfunction
+
+  function void em_release(int t, int pairs[$]);
+    foreach (pairs[i]) begin
+      em_holders[t][pairs[i]]--;
+      if (em_holders[t][pairs[i]] == 0) em_holders[t].delete(pairs[i]);
+    end
+  endfunction
+
+  // slots freed by the sweep of a commit, or by the rollback of an abort or a failure
+  function void em_close(bit committed);
+    for (int t = 0; t < int'(TABLE_COUNT); t++) begin
+      if (committed) em_release(t, bundle_em_deleted[t]);
+      else em_release(t, bundle_em_added[t]);
     end
   endfunction
 
@@ -697,12 +747,14 @@ class dmt_model;
           else if (!is_add && !present) allowed.push_back(STATUS_NOT_FOUND);
           else if (op == OP_EM_ADD) begin
             int used = slots_used(t);
-            if (used >= admission_limit[t]) begin
+            int blocked = em_pair_blocked(t, rule.key);
+            if (blocked == 1) allowed.push_back(STATUS_TABLE_FULL);
+            else if (used >= admission_limit[t]) begin
               allowed.push_back(STATUS_TABLE_FULL);
               if (bundle_freed_slot) allowed.push_back(STATUS_OK);
             end else begin
               allowed.push_back(STATUS_OK);
-              if (used >= fill_threshold[t]) allowed.push_back(STATUS_TABLE_FULL);
+              if (used >= fill_threshold[t] || blocked < 0) allowed.push_back(STATUS_TABLE_FULL);
             end
           end else if (op == OP_ACL_ADD) begin
             int fits = acl_add_fits(t, rule);
@@ -762,6 +814,9 @@ class dmt_model;
         ) < admission_limit[t])
       table_full_below_limit++;
     if (op == OP_ACL_ADD && observed == STATUS_TABLE_FULL) acl_table_full[t==1?0 : 1]++;
+    if (op == OP_EM_ADD && expected == STATUS_TABLE_FULL && state == BUNDLE_OPEN &&
+        em_pair_blocked(t, decode_rule(command).key) == 1)
+      em_pair_full++;
 
     if (op == OP_BUNDLE_COMMIT && open_commits.size() > 0) void'(open_commits.pop_front());
     if (framing) int_status[1] = 1'b1;
@@ -780,6 +835,7 @@ class dmt_model;
             epoch_start[epoch] = command.last_cycle + 4;
             for (int k = 0; k < int'(TABLE_COUNT); k++) store[k].commit(bundle_change[k], epoch);
             acl_close(1'b1);
+            em_close(1'b1);
             policy_history[epoch] = bundle_policy.copy();
             commit_count++;
             int_status[4] = 1'b1;
@@ -790,6 +846,7 @@ class dmt_model;
           OP_BUNDLE_ABORT: begin
             abort_count++;
             acl_close(1'b0);
+            em_close(1'b0);
             close_bundle();
           end
           OP_MISS_POLICY: begin
@@ -822,6 +879,9 @@ class dmt_model;
               bundle_change[t].rule[id] = rule;
               bundle_adds[t]++;
               if (rule.kind == KIND_EXACT) begin
+                int pair = em_pair(t, rule.key);
+                em_holders[t][pair] = em_holders[t].exists(pair) ? em_holders[t][pair] + 1 : 1;
+                bundle_em_added[t].push_back(pair);
                 if (pool[t].size() < 65536) pool[t].push_back(rule.key);
                 recent[t].push_back(rule.key);
                 if (recent[t].size() > 8) void'(recent[t].pop_front());
@@ -829,6 +889,10 @@ class dmt_model;
             end else begin
               bit cancel = bundle_change[t].rule.exists(id) && bundle_change[t].rule[id] != null;
               if (cancel) bundle_freed_slot = 1'b1;
+              if (rule.kind == KIND_EXACT) begin
+                bundle_em_deleted[t].push_back(em_pair(t, rule.key));
+                if (cancel) bundle_em_cancelled[t].push_back(em_pair(t, rule.key));
+              end
               if (rule.kind == KIND_ACL) begin
                 int a = t == 1 ? 0 : 1;
                 if (cancel) acl_cancelled[a].push_back(bundle_change[t].rule[id]);
@@ -844,6 +908,7 @@ class dmt_model;
       STATUS_BUNDLE_FAILED: begin
         if (op == OP_BUNDLE_COMMIT && state == BUNDLE_FAILED) begin
           acl_close(1'b0);
+          em_close(1'b0);
           close_bundle();
         end
       end

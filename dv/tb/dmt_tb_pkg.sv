@@ -19,5 +19,6 @@ package dmt_tb_pkg;
   `include "dmt_tb_tests_port.svh"
   `include "dmt_tb_tests_walks.svh"
   `include "dmt_tb_tests_route.svh"
+  `include "dmt_tb_tests_directed.svh"
 
 endpackage

@@ -1,0 +1,180 @@
+// Keys of table t that share both candidate buckets of key. The bucket hash is affine in the
+// key bits, so key ^ d shares them for every d in the kernel of the bucket bits.
+function void dmt_test::pair_mates(int t, key_t key, int count, output key_t mates[$]);
+  int width = 8 * int'(KEY_BYTES[t]);
+  key_t zero = '0;
+  int origin[2];
+  logic [31:0] basis[32];
+  key_t basis_combo[32];
+  bit basis_set[32];
+  key_t kernel[$];
+  bit seen[string];
+  origin[0] = em_bucket(t, zero, 0);
+  origin[1] = em_bucket(t, zero, 1);
+  foreach (basis_set[b]) basis_set[b] = 1'b0;
+
+  // Gaussian elimination over the unit keys, keeping the combinations that reduce to zero
+  for (int i = 0; i < width; i++) begin
+    key_t combo = '0;
+    logic [31:0] value;
+    bit inserted = 1'b0;
+    combo[i] = 1'b1;
+    value = 32'((em_bucket(t, combo, 0) ^ origin[0]) << 16 | (em_bucket(t, combo, 1) ^ origin[1]));
+    for (int b = 31; b >= 0 && !inserted; b--) begin
+      if (!value[b]) continue;
+      if (basis_set[b]) begin
+        value ^= basis[b];
+        combo ^= basis_combo[b];
+      end else begin
+        basis[b] = value;
+        basis_combo[b] = combo;
+        basis_set[b] = 1'b1;
+        inserted = 1'b1;
+      end
+    end
+    if (!inserted) kernel.push_back(combo);
+  end
+
+  mates.delete();
+  seen[exact_id(key_trim(t, key))] = 1'b1;
+  while (mates.size() < count) begin
+    key_t mate = key_trim(t, key);
+    foreach (kernel[k]) if ($urandom_range(0, 1) == 1) mate ^= kernel[k];
+    if (seen.exists(exact_id(mate))) continue;
+    seen[exact_id(mate)] = 1'b1;
+    mates.push_back(mate);
+  end
+endfunction
+
+// A bundle of table 0 adds and deletes whose last add of one bucket pair finds both buckets
+// full of the pair's entries and the stash full: TABLE_FULL, and nothing of the bundle is seen.
+task dmt_test::test_stash_overflow();
+  int holders = int'(EM_BANKS * EM_WAYS + EM_STASH);
+  int committed_mates = 6;
+  key_t base = dmt_layout::random_key(0);
+  key_t mates[$];
+  key_t others[$];
+  key_t watched[$];
+  dmt_rule mate_rules[$];
+  dmt_rule other_rules[$];
+  dmt_command commands[$];
+  dmt_command failing;
+  dmt_command later[$];
+  dmt_command closing;
+  logic [31:0] data;
+  logic [1:0] response;
+  longint accepted;
+  bit watching = 1'b1;
+  start();
+  host.gap_percent = 0;
+
+  // the pair keys, and other keys clear of both buckets
+  pair_mates(0, base, holders + 2, mates);
+  mates.push_front(key_trim(0, base));
+  foreach (mates[i])
+  if (em_bucket(0, mates[i], 0) != em_bucket(0, base, 0) ||
+      em_bucket(0, mates[i], 1) != em_bucket(0, base, 1))
+    dmt_report::error($sformatf("pair key %h has buckets %0d/%0d, wanted %0d/%0d", mates[i],
+                                em_bucket(0, mates[i], 0), em_bucket(0, mates[i], 1),
+                                em_bucket(0, base, 0), em_bucket(0, base, 1)));
+  while (others.size() < 8) begin
+    key_t key = dmt_layout::random_key(0);
+    if (em_bucket(0, key, 0) != em_bucket(0, base, 0) &&
+        em_bucket(0, key, 1) != em_bucket(0, base, 1))
+      others.push_back(key);
+  end
+  foreach (mates[i]) mate_rules.push_back(random_rule(0, mates[i]));
+  foreach (others[i]) other_rules.push_back(random_rule(0, others[i]));
+  $display("MEASURE stash_overflow buckets=%0d/%0d pair_keys=%0d slots_for_the_pair=%0d",
+           em_bucket(0, base, 0), em_bucket(0, base, 1), mates.size(), holders);
+
+  // committed: three other keys and six of the pair
+  void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+  for (int i = 0; i < 3; i++) void'(send(make_add(other_rules[i]), 1'b1));
+  for (int i = 0; i < committed_mates; i++) void'(send(make_add(mate_rules[i]), 1'b1));
+  closing = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
+  wait_commands();
+  expect_status(closing, STATUS_OK, "committed keys of the pair");
+  quiesce();
+  check_register(16'h200);
+
+  // keys of every pair and other key throughout the bundle and after it
+  parser.hit_percent = '{80, 0, 20, 0, 20, 0};
+  parser.recent_percent = 60;
+  parser.start(1'b0);
+  foreach (mates[i]) watched.push_back(mates[i]);
+  foreach (others[i]) watched.push_back(others[i]);
+  fork
+    while (watching) begin
+      present(hv_for(0, watched[$urandom_range(0, watched.size()-1)]));
+      cycles($urandom_range(2, 5));
+    end
+  join_none
+
+  // other adds and deletes, a delete of a committed pair key (its slot stays held), an add
+  // taken back, then the pair keys up to the last slot of the stash
+  void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+  commands.push_back(send(make_add(other_rules[3]), 1'b1));
+  commands.push_back(send(make_delete(0, others[0]), 1'b1));
+  commands.push_back(send(make_delete(0, mates[0]), 1'b1));
+  commands.push_back(send(make_add(other_rules[4]), 1'b1));
+  commands.push_back(send(make_delete(0, others[4]), 1'b1));
+  for (int i = committed_mates; i < holders; i++)
+    commands.push_back(send(make_add(mate_rules[i]), 1'b1));
+  wait_commands();
+  foreach (commands[i]) expect_status(commands[i], STATUS_OK, "bundle before the overflow");
+  read_register(16'h204, data, response, accepted);
+  $display("MEASURE stash_overflow stash_used_before_overflow=%0d expected=%0d", data[4:0],
+           int'(EM_STASH));
+  if (data[4:0] != 5'(EM_STASH))
+    dmt_report::error($sformatf("STASH_USED(0) reads %0d with %0d entries held by one bucket pair",
+                                data[4:0], holders));
+
+  // the overflowing add, the commands after it and the closing commit
+  failing = send(make_add(mate_rules[holders]), 1'b1);
+  later.push_back(send(make_add(other_rules[5]), 1'b1));
+  later.push_back(send(make_delete(0, others[1]), 1'b1));
+  later.push_back(send(make_policy(0, 0, 7, 20'h0e000), 1'b1));
+  later.push_back(send(make_add(mate_rules[holders+1]), 1'b1));
+  closing = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
+  wait_commands();
+  expect_status(failing, STATUS_TABLE_FULL, "add with both buckets and the stash full");
+  foreach (later[i]) expect_status(later[i], STATUS_BUNDLE_FAILED, "command after TABLE_FULL");
+  expect_status(closing, STATUS_BUNDLE_FAILED, "commit of the overflowed bundle");
+  $display("MEASURE stash_overflow table_full=%s predicted_by_model=%0d close_cycles=%0d bound=%0d",
+           status_name(failing.status()), model.em_pair_full,
+           closing.completion_cycle - failing.completion_cycle, 2 * (commands.size() + 1) + 64);
+  if (model.em_pair_full == 0)
+    dmt_report::error("the model did not predict TABLE_FULL for the overflowing add");
+  if (closing.completion_cycle - failing.completion_cycle > 2 * (commands.size() + 1) + 64)
+    dmt_report::error($sformatf("the failed bundle closed %0d cycles after its failure",
+                                closing.completion_cycle - failing.completion_cycle));
+
+  // the committed set only
+  cycles(200);
+  foreach (mates[i]) begin
+    bit present_before = i < committed_mates;
+    expect_lookup(hv_for(0, mates[i]), 0, present_before,
+                  present_before ? mate_rules[i].action_ptr : '0, "pair key after the failure");
+  end
+  for (int i = 0; i < 6; i++)
+    expect_lookup(hv_for(0, others[i]), 0, i < 3, i < 3 ? other_rules[i].action_ptr : '0,
+                  "other key after the failure");
+  cycles(600);
+  watching = 1'b0;
+  quiesce();
+  check_all_registers();
+
+  // the pair takes adds again once the failed bundle is rolled back
+  commands.delete();
+  void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+  for (int i = committed_mates; i < committed_mates + 4; i++)
+    commands.push_back(send(make_add(mate_rules[i]), 1'b1));
+  commands.push_back(send(make_control(OP_BUNDLE_COMMIT), 1'b1));
+  wait_commands();
+  foreach (commands[i]) expect_status(commands[i], STATUS_OK, "pair adds after the rollback");
+  for (int i = 0; i < committed_mates + 4; i++) present(hv_for(0, mates[i]));
+  quiesce();
+  check_all_registers();
+endtask
+

@@ -117,6 +117,7 @@ class dmt_test;
       "route_cover": test_route_cover();
       "route_exhaust": test_route_exhaust();
       "route_timing": test_route_timing();
+      "commit_point": test_commit_point();
       "stash_overflow": test_stash_overflow();
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
@@ -637,6 +638,7 @@ class dmt_test;
   extern task test_acl_capacity();
   extern task test_acl_layout();
   extern task test_route_timing();
+  extern task test_commit_point();
   extern function void pair_mates(int t, key_t key, int count, output key_t mates[$]);
   extern task test_stash_overflow();
 endclass

@@ -1,3 +1,199 @@
+// One change per bundle, committed while keys that see it enter every second cycle around the
+// acceptance cycle t of the COMMIT.
+//
+// The update engine takes the memory cycles the keys leave free, so when the keys run during the
+// change itself, t always falls at the same offset parity from them. The change therefore runs
+// with no keys. The completion stream is held low until identical miss policies behind the
+// change stop the command port, and it is released in an even or an odd cycle of the key stream
+// by turns, so that t - 1, t, t + 3 and t + 4 each carry a key.
+task dmt_test::test_commit_point();
+  string variant = "em_add";
+  int attempts_min = 4;
+  int attempts_max = 10;
+  int offsets[4] = '{-1, 0, 3, 4};
+  int covered[int];
+  int attempts = 0;
+  int held_attempts = 0;
+  longint held_worst = 0;
+  logic [ACL_KEY_W-1:0] masks[8];
+  int memories[8] = '{2, 0, 0, 0, 0, 0, 0, 0};
+  dmt_rule deletable[$];
+  int vrfs[$] = '{9};
+  void'($value$plusargs("variant=%s", variant));
+  start();
+  host.gap_percent = 0;
+  parser.enable = 1'b0;
+
+  // rules the variant works on
+  case (variant)
+    "em_add", "miss_policy": ;
+    "em_delete": begin
+      dmt_command closing;
+      void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+      for (int i = 0; i < attempts_max; i++) begin
+        dmt_rule rule = random_rule(0, dmt_layout::random_key(0));
+        deletable.push_back(rule);
+        void'(send(make_add(rule), 1'b1));
+      end
+      closing = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
+      wait_commands();
+      expect_status(closing, STATUS_OK, "entries to delete");
+    end
+    "acl_add": begin
+      if (!model.acl_built) begin
+        dmt_report::error("the model takes the ACL engines as not built (MODEL_ACL_ENGINES)");
+        return;
+      end
+      foreach (masks[m]) masks[m] = '0;
+      masks[0] = byte_mask(2, 9);
+      acl_layout_setup(1, masks, memories);
+    end
+    "route_add": begin
+      if (!model.route_built) begin
+        dmt_report::error("the model takes the route table as not built (MODEL_ROUTE_ENGINE)");
+        return;
+      end
+      setup_vrfs(vrfs);
+    end
+    default: begin
+      dmt_report::error($sformatf("commit_point: no variant named %s", variant));
+      return;
+    end
+  endcase
+  quiesce();
+
+  while (attempts < attempts_max && (attempts < attempts_min || covered.size() < 4)) begin
+    int phase = attempts % 2;
+    dmt_command change;
+    dmt_command commit;
+    hv_t hv;
+    longint key_cycles[$];
+    longint t;
+    longint release_cycle;
+    int fillers;
+    bit stalled;
+    int epoch_before = model.epoch;
+
+    // the change and a header that sees it
+    case (variant)
+      "em_add": begin
+        dmt_rule rule = random_rule(0, dmt_layout::random_key(0));
+        change = make_add(rule);
+        hv = hv_for(0, rule.key);
+      end
+      "em_delete": begin
+        dmt_rule rule = deletable.pop_front();
+        change = make_delete(0, rule.key);
+        hv = hv_for(0, rule.key);
+      end
+      "acl_add": begin
+        dmt_rule rule = random_acl_rule(1, 0);
+        change = make_acl_add(rule, 1'b1);
+        hv = dmt_layout::place_masked(1, rule.key, masks[0], hv_for(0, dmt_layout::random_key(0)));
+      end
+      "route_add": begin
+        dmt_rule route;
+        logic [63:0] address;
+        do begin
+          route = make_route(vrfs[0], 0, 24, {$urandom(), $urandom()});
+          address = route.prefix | 64'(32'($urandom_range(0, 255)) << 32);
+        end while (model.lookup(3, {address, 8'h00, 8'(vrfs[0])}, model.epoch) != null);
+        change = make_route_add(route);
+        hv = route_hv(vrfs[0], 0, address);
+      end
+      default: begin
+        int kinds[3] = '{0, 1, 2};
+        change = make_policy(0, kinds[attempts%3], 2, action_ptr_t'(20'h0c000 + attempts));
+        hv = hv_for(0, dmt_layout::random_key(0));
+      end
+    endcase
+
+    // OPEN, the change and fillers with the completion stream held, then the COMMIT
+    host.ready_hold_low = 1'b1;
+    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+    void'(send(change, 1'b1));
+    stalled = 1'b0;
+    fillers = 0;
+    while (!stalled && fillers < 256) begin
+      miss_policy_t same = model.bundle_policy.policy[5];
+      dmt_command filler = send(make_policy(5, int'(same.kind), int'(same.goto_table),
+                                            same.action_ptr), 1'b1);
+      longint limit = env.cycle + 64;
+      fillers++;
+      while (!filler.accepted && env.cycle < limit) @(posedge vif.clk);
+      stalled = !filler.accepted;
+    end
+    commit = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
+    if (!stalled) begin
+      dmt_report::error("commit_point: 256 commands with no completion taken did not stop the command port");
+      host.ready_hold_low = 1'b0;
+      break;
+    end
+
+    // keys at even cycles from here on, and the completion stream released in a cycle of the
+    // attempt's parity
+    release_cycle = env.cycle + 12;
+    if (release_cycle % 2 != phase) release_cycle++;
+    while (!(commit.accepted && env.cycle > commit.last_cycle + 8) && !commit.lost &&
+           env.cycle < max_cycles) begin
+      longint target = env.cycle + 3;
+      if (env.cycle >= release_cycle) host.ready_hold_low = 1'b0;
+      if (target % 2 == 0 && target >= last_scheduled + 2) begin
+        parser.schedule[target] = hv;
+        last_scheduled = target;
+        key_cycles.push_back(target);
+      end
+      @(posedge vif.clk);
+    end
+    host.ready_hold_low = 1'b0;
+    wait_commands();
+    expect_status(change, STATUS_OK, {variant, " change"});
+    expect_status(commit, STATUS_OK, {variant, " commit"});
+    if (commit.status() != STATUS_OK || model.epoch != epoch_before + 1) break;
+
+    // keys at the four offsets, each one that the change alters
+    t = commit.last_cycle;
+    if (commit.last_cycle > commit.present_cycle) held_attempts++;
+    if (commit.last_cycle - commit.present_cycle > held_worst)
+      held_worst = commit.last_cycle - commit.present_cycle;
+    begin
+      dmt_result old_walk = model.predict(hv, '0, epoch_before);
+      dmt_result new_walk = model.predict(hv, '0, model.epoch);
+      if (old_walk.same_walk(new_walk))
+        dmt_report::error($sformatf("commit_point %s: the change does not alter the key's walk",
+                                    variant));
+      foreach (key_cycles[i]) begin
+        longint offset = key_cycles[i] - t;
+        foreach (offsets[k])
+        if (offset == offsets[k]) covered[offsets[k]] = covered.exists(offsets[k]) ?
+            covered[offsets[k]] + 1 : 1;
+      end
+    end
+    if (key_cycles.size() > 0)
+      $display(
+          "MEASURE commit_point variant=%s attempt=%0d fillers=%0d release_to_t=%0d held_cycles=%0d keys=%0d offsets=%0d..%0d",
+          variant, attempts, fillers, t - release_cycle, commit.last_cycle - commit.present_cycle,
+          key_cycles.size(), key_cycles[0] - t, key_cycles[key_cycles.size()-1] - t);
+    attempts++;
+    cycles(LATENCY + 20);
+  end
+
+  // every key above is checked by the scoreboard against the rule set of its generation
+  quiesce();
+  foreach (offsets[k])
+  $display("MEASURE commit_point variant=%s offset=%0d keys=%0d", variant, offsets[k],
+           covered.exists(offsets[k]) ? covered[offsets[k]] : 0);
+  $display("MEASURE commit_point variant=%s attempts=%0d held_attempts=%0d held_cycles_worst=%0d",
+           variant, attempts, held_attempts, held_worst);
+  foreach (offsets[k])
+  if (!covered.exists(offsets[k]))
+    dmt_report::error($sformatf("commit_point %s: no key at offset %0d from t in %0d commits",
+                                variant, offsets[k], attempts));
+  if (held_attempts == 0)
+    dmt_report::error($sformatf("commit_point %s: the COMMIT never waited for tready", variant));
+  check_all_registers();
+endtask
+
 // Keys of table t that share both candidate buckets of key. The bucket hash is affine in the
 // key bits, so key ^ d shares them for every d in the kernel of the bucket bits.
 function void dmt_test::pair_mates(int t, key_t key, int count, output key_t mates[$]);

@@ -326,17 +326,21 @@ task dmt_test::test_acl_mix();
   check_all_registers();
 endtask
 
-// 4,096 rules in table 1, 3,000 of them under one mask, with the memories in proportion
+// 4,096 rules in table 1, with the memories in proportion to the rules of each mask: 3,000
+// under one mask (12 memories), or with +layout=spread 1,296 and seven masks of 400 rules, two
+// memories each
 task dmt_test::test_acl_capacity();
   logic [ACL_KEY_W-1:0] masks[8];
   int memories[8] = '{12, 2, 2, 0, 0, 0, 0, 0};
-  int counts[3] = '{3000, 548, 548};
-  int placed[3] = '{0, 0, 0};
+  int counts[8] = '{3000, 548, 548, 0, 0, 0, 0, 0};
+  int placed[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
   int failed = 0;
   int order[$];
+  string layout = "";
   logic [31:0] data;
   logic [1:0] response;
   longint accepted;
+  void'($value$plusargs("layout=%s", layout));
   start();
   if (!model.acl_built) begin
     dmt_report::error("the model takes the ACL engines as not built (MODEL_ACL_ENGINES)");
@@ -344,11 +348,23 @@ task dmt_test::test_acl_capacity();
   end
   policies_goto_next();
   foreach (masks[m]) masks[m] = '0;
-  masks[0] = byte_mask(2, 14);
-  masks[1] = byte_mask(2, 5);
-  masks[2] = byte_mask(6, 9);
+  if (layout == "spread") begin
+    memories = '{2, 2, 2, 2, 2, 2, 2, 2};
+    counts = '{1296, 400, 400, 400, 400, 400, 400, 400};
+    masks[0] = byte_mask(2, 14);
+    for (int m = 1; m < 8; m++) masks[m] = byte_mask(4 * m - 2, 4 * m + 1);
+  end else begin
+    masks[0] = byte_mask(2, 14);
+    masks[1] = byte_mask(2, 5);
+    masks[2] = byte_mask(6, 9);
+  end
   acl_layout_setup(1, masks, memories);
-  for (int m = 0; m < 3; m++) for (int i = 0; i < counts[m]; i++) order.push_back(m);
+  foreach (counts[m]) begin
+    if (counts[m] > 0 && counts[m] > 4 * int'(ACL_BUCKETS * ACL_WAYS) * memories[m] / 5)
+      dmt_report::error($sformatf("mask %0d: %0d rules in %0d memories is above 80%% of the slots",
+                                  m, counts[m], memories[m]));
+    for (int i = 0; i < counts[m]; i++) order.push_back(m);
+  end
   order.shuffle();
   host.gap_percent   = 0;
   parser.hit_percent = '{20, 90, 20, 0, 20, 0};
@@ -386,8 +402,9 @@ task dmt_test::test_acl_capacity();
   quiesce();
   read_register(16'h214, data, response, accepted);
   $display(
-      "MEASURE acl_capacity placed=%0d,%0d,%0d failed=%0d rules=%0d stash_used=%0d model_stash=%0d placement_predicted=%0d",
-      placed[0], placed[1], placed[2], failed, model.store[1].count(), data[4:0],
+      "MEASURE acl_capacity layout=%s placed=%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d failed=%0d rules=%0d stash_used=%0d model_stash=%0d placement_predicted=%0d",
+      layout == "" ? "proportional" : layout, placed[0], placed[1], placed[2], placed[3],
+      placed[4], placed[5], placed[6], placed[7], failed, model.store[1].count(), data[4:0],
       model.acl_stash_used[0], model.acl_exact[0]);
   begin
     int fullest = 0;
@@ -401,6 +418,15 @@ task dmt_test::test_acl_capacity();
   end
   if (failed > 0 || model.store[1].count() != 4096)
     dmt_report::error($sformatf("%0d of 4096 ACL rules placed", model.store[1].count()));
+  if (!model.acl_exact[0])
+    dmt_report::error("ACL placement is no longer predicted, with no add taken back in a bundle");
+
+  // lookups of every mask against the model
+  for (int i = 0; i < 400; i++) begin
+    dmt_rule rule = model.store[1].random_rule();
+    present(dmt_layout::place_masked(1, rule.key, masks[rule.mask_index], hv_for(
+            0, dmt_layout::random_key(0))));
+  end
   cycles(2000);
   check_all_registers();
 endtask

@@ -119,6 +119,7 @@ class dmt_test;
       "route_timing": test_route_timing();
       "commit_point": test_commit_point();
       "stash_overflow": test_stash_overflow();
+      "reopen_acl": test_reopen_acl();
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -641,4 +642,5 @@ class dmt_test;
   extern task test_commit_point();
   extern function void pair_mates(int t, key_t key, int count, output key_t mates[$]);
   extern task test_stash_overflow();
+  extern task test_reopen_acl();
 endclass

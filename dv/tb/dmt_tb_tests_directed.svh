@@ -374,3 +374,74 @@ task dmt_test::test_stash_overflow();
   check_all_registers();
 endtask
 
+// OPEN right behind the COMMIT of 1,024 ACL operations, adds alone and then deletes with adds
+task dmt_test::test_reopen_acl();
+  logic [ACL_KEY_W-1:0] masks[8];
+  int memories[8] = '{2, 2, 2, 2, 0, 0, 0, 0};
+  int n = int'(LOG_DEPTH);
+  longint worst = -1;
+  dmt_command open_command;
+  start();
+  if (!model.acl_built) begin
+    dmt_report::error("the model takes the ACL engines as not built (MODEL_ACL_ENGINES)");
+    return;
+  end
+  foreach (masks[m]) masks[m] = '0;
+  masks[0] = byte_mask(2, 9);
+  masks[1] = byte_mask(2, 5);
+  masks[2] = byte_mask(10, 17);
+  masks[3] = byte_mask(18, 39);
+  acl_layout_setup(1, masks, memories);
+  acl_layout_setup(5, masks, memories);
+  host.ready_percent = 100;
+  host.gap_percent = 0;
+  parser.hit_percent = '{20, 80, 20, 0, 20, 80};
+  parser.start(1'b1);
+
+  open_command = send(make_control(OP_BUNDLE_OPEN), 1'b1);
+  for (int round = 0; round < 3; round++) begin
+    dmt_command operations[$];
+    dmt_command commit;
+    longint latency;
+    bit touched[string];
+    int deletes = 0;
+    for (int i = 0; i < n; i++) begin
+      int t = i % 2 == 0 ? 1 : 5;
+      dmt_rule old_rule = model.store[t].random_rule();
+      if (round > 0 && i % 4 >= 2 && old_rule != null && !touched.exists(old_rule.id())) begin
+        touched[old_rule.id()] = 1'b1;
+        operations.push_back(send(dmt_command::acl_delete(old_rule, host.tag()), 1'b1));
+        deletes++;
+      end else begin
+        dmt_rule rule;
+        do rule = random_acl_rule(t, $urandom_range(0, 3));
+        while (model.present_in_new(t, rule.id()) || touched.exists(rule.id()));
+        touched[rule.id()] = 1'b1;
+        operations.push_back(send(make_acl_add(rule, 1'b1), 1'b1));
+      end
+    end
+    wait_commands();
+    foreach (operations[i]) expect_status(operations[i], STATUS_OK, "ACL operation");
+    commit = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
+    open_command = send(make_control(OP_BUNDLE_OPEN), 1'b1);
+    wait_commands();
+    expect_status(commit, STATUS_OK, "commit of 1,024 ACL operations");
+    expect_status(open_command, STATUS_OK, "OPEN after the ACL commit");
+    latency = open_command.completion_cycle - commit.last_cycle;
+    $display("MEASURE reopen_acl_cycles=%0d n=%0d deletes=%0d bound=%0d rules=%0d,%0d", latency,
+             n, deletes, 2 * n + 256, model.store[1].count(), model.store[5].count());
+    if (latency > 2 * n + 256)
+      dmt_report::error($sformatf(
+                        "OPEN completed %0d cycles after a commit of %0d ACL operations, bound %0d",
+                        latency, n, 2 * n + 256));
+    if (latency > worst) worst = latency;
+  end
+  void'(send(make_control(OP_BUNDLE_COMMIT), 1'b1));
+  wait_commands();
+  $display("MEASURE reopen_acl_cycles_worst=%0d n=%0d bound=%0d placement_predicted=%0d,%0d",
+           worst, n, 2 * n + 256, model.acl_exact[0], model.acl_exact[1]);
+  if (!model.acl_exact[0] || !model.acl_exact[1])
+    dmt_report::error("ACL placement is no longer predicted, with no add taken back in a bundle");
+  quiesce();
+  check_all_registers();
+endtask

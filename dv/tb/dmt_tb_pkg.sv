@@ -20,5 +20,6 @@ package dmt_tb_pkg;
   `include "dmt_tb_tests_walks.svh"
   `include "dmt_tb_tests_route.svh"
   `include "dmt_tb_tests_trie.svh"
+  `include "dmt_tb_tests_directed.svh"
 
 endpackage

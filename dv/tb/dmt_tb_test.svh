@@ -120,6 +120,9 @@ class dmt_test;
       "trie_level_full", "trie_grow_abort", "trie_shrink_regrow", "trie_all_roots",
           "trie_failed_first_order", "trie_history", "trie_reopen":
       test_trie(name);
+      "commit_point": test_commit_point();
+      "stash_overflow": test_stash_overflow();
+      "reopen_acl": test_reopen_acl();
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -640,4 +643,8 @@ class dmt_test;
   extern task test_acl_layout();
   extern task test_route_timing();
   extern task test_trie(string which);
+  extern task test_commit_point();
+  extern function void pair_mates(int t, key_t key, int count, output key_t mates[$]);
+  extern task test_stash_overflow();
+  extern task test_reopen_acl();
 endclass

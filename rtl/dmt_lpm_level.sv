@@ -34,6 +34,16 @@ module dmt_lpm_level
   localparam int unsigned NODE_STORE_W = HAS_CHILDREN ? LPM_NODE_W :
       LPM_INTERNAL_W + LPM_RESULT_ADDRESS_W;
 
+  // bits of one chunk that hold prefixes of one length
+  function automatic logic [LPM_CHUNK_W-1:0] length_bits(int unsigned part, int unsigned length);
+    logic [LPM_CHUNK_W-1:0] bits;
+    for (int unsigned i = 0; i < LPM_CHUNK_W; i++) begin
+      bits[i] = part * LPM_CHUNK_W + i >= (1 << length) - 1 &&
+          part * LPM_CHUNK_W + i < (1 << (length + 1)) - 1;
+    end
+    return bits;
+  endfunction
+
   typedef struct packed {
     logic                     read;
     logic [LPM_ADDRESS_W-1:0] address;
@@ -72,9 +82,9 @@ module dmt_lpm_level
   logic                [    LPM_EXTERNAL_W-1:0] child_below_c2;
   logic                                         child_present_c2;
   logic                [           LENGTHS-1:0] length_match_c2;
-  logic                [           LENGTHS-1:0] length_shorter_c2;
   logic                [           LENGTHS-1:0] length_longest_c2;
-  logic                [     RESULT_RANK_W-1:0] result_below_c2;
+  logic                [     RESULT_RANK_W-1:0] result_bits_c2;
+  logic                [     RESULT_RANK_W-1:0] key_left_c2;
   lpm_part_t           [   LPM_CHILD_PARTS-1:0] child_rank_c2;
   lpm_part_t           [  LPM_RESULT_PARTS-1:0] result_rank_c2;
   lpm_walk_t                                    walk_next_c2;
@@ -242,27 +252,57 @@ module dmt_lpm_level
     end
   end
 
+  // result rank
+  // Each chunk is counted per length, whole and left of the key, and summed
+  // for every length that could be the longest match, while the match is still
+  // being found; the match then only picks one sum. Masking the bits by the
+  // match before the count missed the clock.
   always_comb begin
-    for (int unsigned length = 0; length < LENGTHS; length++) begin
-      length_shorter_c2[length] = (length_match_c2 >> (length + 1)) != '0;
-    end
-  end
-
-  // bits ranked below the match: every shorter length, and the lower part of its own length
-  always_comb begin
-    result_below_c2 = '0;
+    key_left_c2 = '0;
     for (int unsigned length = 0; length < LENGTHS; length++) begin
       for (int unsigned offset = 0; offset < (1 << length); offset++) begin
-        result_below_c2[(1<<length)-1+offset] =
-            node_c2.internal[(1<<length)-1+offset] && (length_shorter_c2[length] ||
-            (length_longest_c2[length] &&
-             offset < (int'(key_byte_c2) >> (LPM_STRIDE - length))));
+        key_left_c2[(1<<length)-1+offset] = offset < (int'(key_byte_c2) >> (LPM_STRIDE - length));
       end
     end
   end
 
+  assign result_bits_c2 = RESULT_RANK_W'(node_c2.internal);
+
   for (genvar part = 0; part < LPM_RESULT_PARTS; part++) begin : g_result_rank
-    assign result_rank_c2[part] = count_ones(result_below_c2[part*LPM_CHUNK_W+:LPM_CHUNK_W]);
+    logic      [LPM_CHUNK_W-1:0] chunk_bits;
+    logic      [LPM_CHUNK_W-1:0] chunk_left;
+    lpm_part_t [    LENGTHS-1:0] whole_count;
+    lpm_part_t [    LENGTHS-1:0] left_count;
+    lpm_part_t [    LENGTHS-1:0] candidate_count;
+
+    assign chunk_bits = result_bits_c2[part*LPM_CHUNK_W+:LPM_CHUNK_W];
+    assign chunk_left = chunk_bits & key_left_c2[part*LPM_CHUNK_W+:LPM_CHUNK_W];
+
+    for (genvar length = 0; length < LENGTHS; length++) begin : g_length
+      localparam logic [LPM_CHUNK_W-1:0] LENGTH_BITS = length_bits(part, length);
+
+      assign whole_count[length] = count_ones(chunk_bits & LENGTH_BITS);
+      assign left_count[length]  = count_ones(chunk_left & LENGTH_BITS);
+    end
+
+    // every shorter length counts whole, the longest one left of the key
+    for (genvar length = 0; length < LENGTHS; length++) begin : g_candidate
+      always_comb begin
+        candidate_count[length] = left_count[length];
+        for (int shorter = 0; shorter < length; shorter++) begin
+          candidate_count[length] = candidate_count[length] + whole_count[shorter];
+        end
+      end
+    end
+
+    always_comb begin
+      result_rank_c2[part] = '0;
+      for (int unsigned length = 0; length < LENGTHS; length++) begin
+        if (length_longest_c2[length]) begin
+          result_rank_c2[part] = candidate_count[length];
+        end
+      end
+    end
   end
 
   // hand over to the next level

@@ -399,3 +399,43 @@ each memory in one cycle, so it takes a walk write in any cycle in which no
 operation runs. ``bundle_lpm_flip`` and ``bundle_lpm_discard`` end the walk:
 they flip or drop the dirty roots, clear every private bit, and set the route
 count of the committed set or restore it.
+
+Large flop groups
+-----------------
+
+Every table of more than 4,096 bits is held behind ``dmt_ram_sp``, with the
+exceptions below. The table lists the largest groups of flops that remain in
+the full-size netlist of synthesis, summed over all instances, and why each
+stays in flops.
+
+===============================  ========================  ======  ==============================================
+group                            module                    bits    kept in flops because
+===============================  ========================  ======  ==============================================
+route allocator bitmaps          ``dmt_buddy_alloc``       63,992  searched and updated in every cycle by the
+                                                                   allocators of the route update unit
+ACL read data registers          ``dmt_ram_sp``            57,344  output register of the two-cycle read of the
+                                                                   ACL memories, a pipeline stage
+header vector                    ``dmt_sequencer``,        40,448  a 512-bit delay line from the input stage
+                                 ``dmt_seq_slot``                  through slots 0 to 4, read whole by the key
+                                                                   builder at the start of each slot
+ACL stashes                      ``dmt_acl_stash``         24,576  all 16 entries and their mask values are
+                                                                   compared with every key
+ACL masks                        ``dmt_acl_engine``,       15,360  applied to every key by every memory
+                                 ``dmt_acl_memory``
+exact-match stashes              ``dmt_em_stash``          13,504  all 16 entries are compared with every key
+other RAM read data registers    ``dmt_ram_sp``            13,280  output registers of the exact-match banks,
+                                                                   the route levels and the bundle log
+route copy buffers               ``dmt_lpm_cow``           12,138  eight buffers of two nodes, each under
+                                                                   4,096 bits
+route roots                      ``dmt_lpm_engine``        11,776  a table, see below
+ACL masked keys                  ``dmt_acl_memory``        10,100  a pipeline stage of the lookup
+cuckoo path                      ``dmt_em_cuckoo_path``     6,976  16 entries, read at two indexes in one cycle
+route update nodes               ``dmt_lpm_update``         6,325  one node of each level of the current path
+===============================  ========================  ======  ==============================================
+
+The route roots (512 roots of 23 bits) are the one table of more than 4,096
+bits left in flops. They belong behind ``dmt_ram_sp``, with both pointers of
+a root in one word and the dirty bits and the choice of active pointer in
+flops, so that a flip or a discard of every root still takes one cycle. That
+needs the root read of the route update unit (``upd_lpm_root_index`` to
+``lpm_upd_root``) to take the two cycles of a RAM read instead of one.

@@ -231,9 +231,9 @@ module dmt_acl_memory
     rule_id_s4  = '0;
     action_s4   = '0;
     for (int way = 0; way < ACL_WAYS; way++) begin
-      priority_s4 = priority_s4 | (way_entry_s4[way].priority_value & {ACL_PRIORITY_W{way_hit_s4[way]}});
-      rule_id_s4 = rule_id_s4 | (way_entry_s4[way].rule_id & {ACL_RULE_ID_W{way_hit_s4[way]}});
-      action_s4 = action_s4 | (way_entry_s4[way].action & {ACTION_W{way_hit_s4[way]}});
+      priority_s4 = priority_s4 | (way_entry_s4[way].priority_value & {ACL_PRIORITY_W{way_match_s4[way]}});
+      rule_id_s4 = rule_id_s4 | (way_entry_s4[way].rule_id & {ACL_RULE_ID_W{way_match_s4[way]}});
+      action_s4 = action_s4 | (way_entry_s4[way].action & {ACTION_W{way_match_s4[way]}});
     end
   end
 
@@ -245,8 +245,11 @@ module dmt_acl_memory
     end
   end
 
+  // The fields load on every read, as zeros on a miss, because the late hit
+  // could not also steer all their enables. The read gate is left out of the
+  // fold for the same reason.
   always_ff @(posedge clk) begin
-    if (hit_s4) begin
+    if (read_s4) begin
       memory_priority_value_s5   <= priority_s4;
       memory_priority_rule_id_s5 <= rule_id_s4;
       memory_priority_action_s5  <= action_s4;

@@ -52,18 +52,8 @@ report_estimate -path_count 4 > $out_dir/$top.estimate
 report_checks -path_count 20 > $out_dir/$top.paths
 write_netlist $out_dir/$top.v
 
-# worst endpoint below each instance of a reported module; parameters give a
-# module a suffix such as __1c5c48ae
-proc reported {module} {
-  global env
-  foreach name $env(SYNTH_REPORT_MODULES) {
-    if {$module eq $name || [string match "${name}__*" $module]} {
-      return 1
-    }
-  }
-  return 0
-}
-
+# every endpoint with its slack, after the instances that own them; one report
+# of the whole is many times faster than one report for each instance
 set report [open $out_dir/$top.instances w]
 puts $report "top $top"
 foreach instance $instances {
@@ -71,14 +61,4 @@ foreach instance $instances {
   puts $report "instance $name $module"
 }
 close $report
-foreach instance $instances {
-  lassign $instance name module
-  if {![reported $module]} {
-    continue
-  }
-  set ends [get_cells -quiet "$name/*"]
-  if {[llength $ends] == 0} {
-    continue
-  }
-  report_checks -to $ends -format end -path_count 1 >> $out_dir/$top.instances
-}
+report_checks -format end -path_count 100000000 >> $out_dir/$top.instances

@@ -82,8 +82,9 @@ def totals(modules, name, registers, macros, memo):
 
 
 def read_instances(path):
+    """Instances and the worst slack of the endpoints below each."""
     top = None
-    instances = []
+    modules = {}
     slack = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
@@ -93,27 +94,22 @@ def read_instances(path):
             top = words[1]
             continue
         if words[0] == "instance" and len(words) == 3:
-            instances.append((words[1], words[2]))
+            modules[words[1]] = words[2]
             continue
         match = ENDPOINT_RE.match(line)
-        if match:
-            endpoint = match.group(1)
-            owner = None
-            for name, _ in instances:
-                if endpoint.startswith(name + "/") and (owner is None or len(name) > len(owner)):
-                    owner = name
-            if owner is None:
-                fail(f"{path}:{number}: endpoint {endpoint} lies in no instance")
-            value = float(match.group(2))
-            # each report covers one instance and those below it
-            for name, _ in instances:
-                if owner == name or owner.startswith(name + "/"):
-                    slack[name] = min(slack.get(name, value), value)
-            continue
-        fail(f"{path}:{number}: line not understood: {line!r}")
+        if not match:
+            fail(f"{path}:{number}: line not understood: {line!r}")
+        endpoint = match.group(1)
+        value = float(match.group(2))
+        slack[top] = min(slack.get(top, value), value)
+        # the endpoint counts for every instance on its path
+        for index, character in enumerate(endpoint):
+            if character == "/" and endpoint[:index] in modules:
+                owner = endpoint[:index]
+                slack[owner] = min(slack.get(owner, value), value)
     if top is None:
         fail(f"{path}: no top line")
-    return top, instances, slack
+    return top, modules, slack
 
 
 def read_totals(path):
@@ -147,8 +143,8 @@ def main():
             f"the run reports {cells} and {registers}"
         )
 
-    rows = [(top, top, whole, None)]
-    for name, module in instances:
+    rows = [(top, top, whole, slack.get(top))]
+    for name, module in instances.items():
         if VARIANT_RE.sub("", module) not in arguments.modules:
             continue
         count = totals(modules, module, arguments.registers, arguments.macros, memo)

@@ -209,18 +209,16 @@ module dmt_sequencer
   assign result_valid = valid_delay[OUTPUT_DELAY-1];
   assign result       = result_delay[OUTPUT_DELAY-1];
 
-  // result events, in the cycle the result is at the port
+  // result events, in the cycle after the result is at the port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_csr_result <= 1'b0;
       seq_csr_drop   <= 1'b0;
       seq_csr_punt   <= 1'b0;
     end else begin
-      seq_csr_result <= valid_delay[OUTPUT_DELAY-2];
-      seq_csr_drop   <= valid_delay[OUTPUT_DELAY-2] &&
-                        result_delay[OUTPUT_DELAY-2].disposition == DISP_DROP;
-      seq_csr_punt   <= valid_delay[OUTPUT_DELAY-2] &&
-                        result_delay[OUTPUT_DELAY-2].disposition == DISP_PUNT;
+      seq_csr_result <= result_valid;
+      seq_csr_drop   <= result_valid && result.disposition == DISP_DROP;
+      seq_csr_punt   <= result_valid && result.disposition == DISP_PUNT;
     end
   end
 

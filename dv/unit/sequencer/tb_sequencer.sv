@@ -90,6 +90,8 @@ module tb_sequencer;
   longint last_reset_cycle;
   logic accept_previous;
   logic overrun_expected;
+  logic result_event_expected;
+  disposition_e result_event_disposition;
   int unsigned error_count;
   string test_name;
   int unsigned seed;
@@ -473,11 +475,15 @@ module tb_sequencer;
         end
       end
     end
-    if (seq_csr_result !== expected ||
-        seq_csr_drop !== (expected && state.disposition == DISP_DROP) ||
-        seq_csr_punt !== (expected && state.disposition == DISP_PUNT)) begin
+    // result events follow one cycle after the result
+    result_event_expected = result_event_expected && rst_n;
+    if (seq_csr_result !== result_event_expected ||
+        seq_csr_drop !== (result_event_expected && result_event_disposition == DISP_DROP) ||
+        seq_csr_punt !== (result_event_expected && result_event_disposition == DISP_PUNT)) begin
       fail($sformatf("result events %b%b%b", seq_csr_result, seq_csr_drop, seq_csr_punt));
     end
+    result_event_expected = rst_n && expected;
+    result_event_disposition = state.disposition;
 
     // engine answers for the next cycle, garbage when none is due
     for (int t = 0; t < TABLE_COUNT; t++) begin
@@ -598,6 +604,7 @@ module tb_sequencer;
     last_reset_cycle      = -1;
     accept_previous       = 1'b0;
     overrun_expected      = 1'b0;
+    result_event_expected = 1'b0;
     error_count           = 0;
     traffic_mode          = TRAFFIC_ALTERNATE;
     traffic_enable        = 0;

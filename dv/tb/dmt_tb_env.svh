@@ -1,6 +1,7 @@
 // pairs every key with its result and every command with its completion
 class dmt_scoreboard;
   dmt_model model;
+  dmt_coverage coverage;
 
   dmt_key in_flight[$];
   dmt_key waiting[$];
@@ -53,6 +54,7 @@ class dmt_scoreboard;
     hold_epoch = -1;
     result_cover = new();
     completion_cover = new();
+    coverage = new(model);
   endfunction
 
   function void drop_all();
@@ -100,6 +102,7 @@ class dmt_scoreboard;
 
   function void tick(longint cycle);
     now = cycle;
+    coverage.now = cycle;
     while (in_flight.size() > 0 && in_flight[0].cycle + LATENCY <= cycle) begin
       dmt_key item = in_flight.pop_front();
       dmt_report::error(
@@ -130,6 +133,7 @@ class dmt_scoreboard;
     if (expected.hit != 0) results_hit++;
     result_cover.sample(int'(expected.disposition), int'(expected.deciding_table), $countones(
                         expected.hit));
+    coverage.result(expected, item.hv, e);
     if (!expected.same(item.observed)) begin
       dmt_report::error($sformatf(
                         "result of the key of cycle %0d (generation %0d)\n  expected %s\n  observed %s\n  header %h",
@@ -147,12 +151,14 @@ class dmt_scoreboard;
         dmt_result new_walk = model.predict(item.hv, item.tag, commit_epoch[i]);
         offset_keys[int'(offset)]++;
         if (!old_walk.same_walk(new_walk)) offset_witness[int'(offset)]++;
+        coverage.commit_offset(int'(offset), !old_walk.same_walk(new_walk));
       end
     end
   endfunction
 
   function void command_accepted(dmt_command command);
     model.command_accepted(command);
+    coverage.command_accepted(command, outstanding);
     outstanding.push_back(command);
     if (trace)
       $display(
@@ -176,6 +182,7 @@ class dmt_scoreboard;
     command = outstanding.pop_front();
     command.completion = data;
     command.completion_cycle = cycle;
+    coverage.completion(command, data[15:8]);
     match = model.execute(command, data[15:8], expected, allowed);
     completions_checked++;
     status_count[int'(data[15:8])]++;
@@ -301,6 +308,7 @@ class dmt_env;
   function void tick();
     dmt_command command;
     dmt_result result;
+    dmt_axil_request read;
     logic [63:0] data;
     bit last;
     cycle++;
@@ -340,7 +348,10 @@ class dmt_env;
       board.command_accepted(command);
     end
     if (host.completion_observe(data, last)) board.completion(data, last, cycle);
+    read = host.read_now;
     host.register_observe(cycle);
+    if (read != null && read.done && !window)
+      board.coverage.register_read(read.address, read.read_data);
     if (!window && vif.hv_valid === 1'b1) begin
       int dropped = board.keys_dropped;
       board.key(cycle, vif.hv_tag, vif.hv_data);

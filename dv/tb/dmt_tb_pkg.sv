@@ -11,6 +11,7 @@ package dmt_tb_pkg;
   `include "dmt_tb_items.svh"
   `include "dmt_tb_model.svh"
   `include "dmt_tb_agents.svh"
+  `include "dmt_tb_coverage.svh"
   `include "dmt_tb_env.svh"
   `include "dmt_tb_test.svh"
   `include "dmt_tb_tests_lookup.svh"

@@ -24,9 +24,15 @@ TEST_TIMEOUT ?= 600
 TESTS ?=
 
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
+COVERAGE_PLAN := doc/verification.rst
 COVERAGE_TESTS ?= top_* regs_header
-# the fill of table 4 measures a target of make test, takes minutes and reaches no further code
-COVERAGE_SKIP ?= top_fill_t4
+# Rows left out of coverage, with the reason for each:
+#   top_fill_t4            measures the fill figure of table 4 for make test, takes minutes and
+#                          reaches no code that top_fill_t0 leaves out
+#   top_reset_x            need a random start state of one module, which Verilator cannot give;
+#   top_random_traffic_x   their tests run with a defined start state as top_reset and
+#                          top_random_traffic
+COVERAGE_SKIP ?= top_fill_t4 top_reset_x top_random_traffic_x
 
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 600
@@ -57,11 +63,12 @@ help:
 	@echo "make test      the tests of $(TESTS_LIST) (TESTS='a b' runs some of them)"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   the mutants of $(MUTANTS_TABLE) in state ci"
-	@echo "make ci        lint, test, elab and mutants, as CI runs them"
+	@echo "make ci        lint, test, elab, mutants, formal and coverage, as CI runs them"
 	@echo "make check-tools   the tools that make ci needs, with their versions"
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make synth     full-size synthesis at the slow corner"
-	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests and the register test"
+	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests and the register test,"
+	@echo "               at least 90% of each, and every bin of $(COVERAGE_PLAN) hit"
 	@echo "make formal    the SymbiYosys proofs of dv/formal (make formal-faults plants their faults)"
 	@echo "make pnr       not yet built"
 	@echo "make clean     remove $(BUILD_DIR)"
@@ -107,14 +114,14 @@ mutants:
 
 check-tools:
 	@missing=0; \
-	for tool in $(PYTHON) shuf verilator slang sby yosys yices-smt2 $(FLOW_CI_TOOLS); do \
+	for tool in $(PYTHON) shuf verilator verilator_coverage slang sby yosys yices-smt2 $(FLOW_CI_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH" >&2; missing=1; }; \
 	done; \
 	if [ $$missing -ne 0 ]; then echo "check-tools: see tools/README.rst for the tools of each step" >&2; exit 1; fi
 	@$(PYTHON) --version; verilator --version; slang --version; $(FLOW_CI_VERSIONS)
 
-ci: check-tools lint test elab mutants formal
-	@echo "ci: lint, test, elab, mutants and formal passed"
+ci: check-tools lint test elab mutants formal coverage
+	@echo "ci: lint, test, elab, mutants, formal and coverage passed"
 	@cat $(BUILD_DIR)/test/summary.txt
 
 ifeq ($(wildcard $(MODELS_MK)),)
@@ -132,9 +139,10 @@ synth:
 
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
-	$(PYTHON) dv/coverage.py --tests $(TESTS_LIST) --select $(foreach test,$(COVERAGE_TESTS),'$(test)') \
+	$(PYTHON) dv/coverage.py --tests $(TESTS_LIST) --known $(KNOWN_FAILURES) \
+	  --select $(foreach test,$(COVERAGE_TESTS),'$(test)') \
 	  --exclude $(foreach test,$(COVERAGE_SKIP),'$(test)') \
-	  --waivers $(COVERAGE_WAIVERS) --build $(BUILD_DIR)/coverage \
+	  --waivers $(COVERAGE_WAIVERS) --plan $(COVERAGE_PLAN) --build $(BUILD_DIR)/coverage \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 pnr:

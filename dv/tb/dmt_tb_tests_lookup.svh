@@ -80,7 +80,10 @@ task dmt_test::test_commit_timing();
     dmt_command commit;
     parser.enable = 1'b0;
     cycles($urandom_range(1, 3));
-    parser.start(1'b1);
+
+    // At full rate the commit is nearly always taken on the phase of keys at t-1 and t+3,
+    // so every second bundle runs under keys at random gaps to reach t and t+4 as well.
+    parser.start(i % 2 == 0);
     void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
     for (int k = 0; k < 3; k++) begin
       adds.push_back(send(make_add(random_rule(0, dmt_layout::random_key(0))), 1'b1));
@@ -99,8 +102,15 @@ task dmt_test::test_commit_timing();
     if (adds[adds.size()-1].completion_cycle - commit.last_cycle > worst_behind)
       worst_behind = adds[adds.size()-1].completion_cycle - commit.last_cycle;
     cycles(12);
+
+    // more bundles, up to four times as many, until keys at t, t+3 and t+4 saw a change
+    if (i == iterations - 1 && iterations < 192 &&
+        !(board.offset_witness.exists(0) && board.offset_witness.exists(3) &&
+          board.offset_witness.exists(4)))
+      iterations++;
   end
   quiesce();
+  $display("MEASURE bundles=%0d", iterations);
   $display("MEASURE add_completion_cycles_best=%0d worst=%0d commit_held_cycles_worst=%0d",
            best_add, worst_add, worst_hold);
   $display("MEASURE last_add_completion_minus_commit_taken_worst=%0d", worst_behind);

@@ -1,6 +1,6 @@
-// Verilator counts covergroup bins but reports no coverage figure for them, so every bin is
-// also kept in a hit table here. Its first hit is printed as "COVER <bin>" at once, because a
-// test that stops early must still leave its bins in the log.
+// Covergroup bins are counted by Verilator, which reports no coverage figure for them, so
+// every bin is also kept in a hit table here. The first hit of a bin is printed at once as
+// "COVER <bin>", because a test that stops early must still leave its bins in the log.
 class dmt_coverage;
   dmt_model model;
   longint now;
@@ -277,7 +277,7 @@ class dmt_coverage;
     else if (op == OP_BUNDLE_COMMIT && status == STATUS_BUNDLE_FAILED) ending = 3;
     else if (op == OP_BUNDLE_ABORT && ok && model.state == BUNDLE_FAILED) ending = 4;
     command_cover.sample(int'(status), ending);
-    if (status <= STATUS_BAD_STATE) hit($sformatf("status.%s", status_name(status)));
+    if (status <= STATUS_BAD_STATE) hit($sformatf("status.%s", status_name(status).tolower()));
     case (ending)
       1: hit("bundle_end.commit");
       2: hit("bundle_end.abort");

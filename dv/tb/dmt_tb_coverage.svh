@@ -94,30 +94,36 @@ class dmt_coverage;
     hits[name]++;
   endfunction
 
+  // Names are built by if and case, because Verilator pads a string literal chosen by ?: to the
+  // width of the longer one.
   static function string length_group(int family, int length);
+    string name = "route_ipv4";
     int low;
-    if (length == 0) return $sformatf("route_%s.length_0", family == 1 ? "ipv6" : "ipv4");
+    if (family == 1) name = "route_ipv6";
+    if (length == 0) return {name, ".length_0"};
     low = 8 * ((length - 1) / 8) + 1;
-    return $sformatf("route_%s.length_%0d_%0d", family == 1 ? "ipv6" : "ipv4", low, low + 7);
+    return $sformatf("%s.length_%0d_%0d", name, low, low + 7);
   endfunction
 
   // keys near a commit
 
   function void commit_offset(int offset, bit changed);
     commit_cover.sample(offset, changed);
-    if (changed)
-      hit($sformatf("commit_offset.%s", offset < 0 ? $sformatf("t_minus_%0d", -offset) :
-                    offset == 0 ? "t" : $sformatf("t_plus_%0d", offset)));
+    if (!changed) return;
+    if (offset < 0) hit($sformatf("commit_offset.t_minus_%0d", -offset));
+    else if (offset == 0) hit("commit_offset.t");
+    else hit($sformatf("commit_offset.t_plus_%0d", offset));
   endfunction
 
   // checked results
 
   function void goto_taken(int source, bit entry, int target);
+    string name = "goto.policy";
     walk_cover.sample(source, entry, target);
-    hit($sformatf("goto.%s_%s", entry ? "entry" : "policy", target == int'(TABLE_END) ? "end" :
-                  $sformatf("t%0d", target)));
-    if (target != int'(TABLE_END) && target > source + 1)
-      hit($sformatf("goto.%s_skip", entry ? "entry" : "policy"));
+    if (entry) name = "goto.entry";
+    if (target == int'(TABLE_END)) hit({name, "_end"});
+    else hit($sformatf("%s_t%0d", name, target));
+    if (target != int'(TABLE_END) && target > source + 1) hit({name, "_skip"});
   endfunction
 
   function void result(dmt_result expected, hv_t hv, int e);
@@ -213,12 +219,15 @@ class dmt_coverage;
     int offset = int'({address[15:2], 2'b00});
     int t = (offset - 'h200) / 16;
     int level;
+    string name = "stash.exact";
     if (offset < 'h200 || offset >= 'h260 || t == 3) return;
     if (offset[3:0] == 4'h4) begin
       int used = int'(data[4:0]);
       table_cover.sample(t, -1, used);
-      hit($sformatf("stash.%s_%s", TABLE_KIND[t] == KIND_ACL ? "acl" : "exact",
-                    used == 0 ? "empty" : used < 16 ? "used" : "full"));
+      if (TABLE_KIND[t] == KIND_ACL) name = "stash.acl";
+      if (used == 0) hit({name, "_empty"});
+      else if (used < 16) hit({name, "_used"});
+      else hit({name, "_full"});
     end else if (offset[3:0] == 4'h0 && TABLE_KIND[t] == KIND_EXACT) begin
       int used = int'(data[15:0]);
       if (used == 0) level = 0;
@@ -228,9 +237,14 @@ class dmt_coverage;
       else if (used < model.admission_limit[t]) level = 4;
       else level = 5;
       table_cover.sample(t, level, -1);
-      hit($sformatf("occupancy.%s", level == 0 ? "empty" : level == 1 ? "below_50" :
-                    level == 2 ? "50_to_80" : level == 3 ? "80_to_90" :
-                    level == 4 ? "90_to_limit" : "at_limit"));
+      case (level)
+        0: hit("occupancy.empty");
+        1: hit("occupancy.below_50");
+        2: hit("occupancy.50_to_80");
+        3: hit("occupancy.80_to_90");
+        4: hit("occupancy.90_to_limit");
+        default: hit("occupancy.at_limit");
+      endcase
     end
   endfunction
 

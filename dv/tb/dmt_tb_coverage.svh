@@ -59,7 +59,7 @@ class dmt_coverage;
 
   covergroup table_cover with function sample (int table_index, int level, int stash);
     table_point: coverpoint table_index {bins table_index[] = {0, 1, 2, 4, 5};}
-    level_point: coverpoint level {bins level[] = {[0 : 5]};}
+    level_point: coverpoint level {bins level[] = {[0 : 4]};}
     stash_point: coverpoint stash {bins none = {0}; bins some = {[1 : 15]}; bins full = {16};}
   endgroup
 
@@ -232,17 +232,15 @@ class dmt_coverage;
       int used = int'(data[15:0]);
       if (used == 0) level = 0;
       else if (used < model.bank_slots[t] / 2) level = 1;
-      else if (used * 10 < model.bank_slots[t] * 8) level = 2;
-      else if (used * 10 < model.bank_slots[t] * 9) level = 3;
-      else if (used < model.admission_limit[t]) level = 4;
-      else level = 5;
+      else if (used < model.fill_threshold[t]) level = 2;
+      else if (used < model.admission_limit[t]) level = 3;
+      else level = 4;
       table_cover.sample(t, level, -1);
       case (level)
         0: hit("occupancy.empty");
-        1: hit("occupancy.below_50");
-        2: hit("occupancy.50_to_80");
-        3: hit("occupancy.80_to_90");
-        4: hit("occupancy.90_to_limit");
+        1: hit("occupancy.below_half");
+        2: hit("occupancy.below_fill");
+        3: hit("occupancy.fill");
         default: hit("occupancy.at_limit");
       endcase
     end

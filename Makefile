@@ -33,6 +33,8 @@ COVERAGE_TESTS ?= top_* regs_header
 #   top_random_traffic_x   their tests run with a defined start state as top_reset and
 #                          top_random_traffic
 COVERAGE_SKIP ?= top_fill_t4 top_reset_x top_random_traffic_x
+# the coverage counters slow every test down, top_churn past TEST_TIMEOUT on a loaded machine
+COVERAGE_TIMEOUT ?= 1800
 
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 600
@@ -143,7 +145,7 @@ coverage:
 	  --select $(foreach test,$(COVERAGE_TESTS),'$(test)') \
 	  --exclude $(foreach test,$(COVERAGE_SKIP),'$(test)') \
 	  --waivers $(COVERAGE_WAIVERS) --plan $(COVERAGE_PLAN) --build $(BUILD_DIR)/coverage \
-	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	  --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT)
 
 pnr:
 	@echo "$@: not yet built" >&2; exit 1

@@ -166,7 +166,9 @@ def build_and_run(rows, args, known, start):
         for future in concurrent.futures.as_completed(runs):
             row, status, detail, elapsed, log, data = future.result()
             results.append((row["name"], status, elapsed, log, data))
-            mark = status.upper() + (" (known failure)" if row["name"] in known else "")
+            mark = status.upper()
+            if row["name"] in known:
+                mark += " (known failure)" if status != "pass" else " (listed as known failure)"
             print(f"{mark:<28} {row['name']:<32} {elapsed:7.1f} s  {detail}", flush=True)
     return results, failed
 

@@ -24,35 +24,29 @@ and the reset-time outputs are checked in every test.
 Unit benches
 ------------
 
-=======================  ===============================  ===========================================
-unit                     rows                             checked against
-=======================  ===============================  ===========================================
-command framing,         host_s1, host_x                  beat counts, bad commands, completion order
-completion FIFO
-registers                csr_s1, csr_x, regs_header       register map, RW1C, strobes, SLVERR, the C
-                                                          register header
-exact-match engine       em_engine_s1, em_engine_s2,      lookups of both banks and the stash
-                         em_engine_x
-update engine            upd_protocol, upd_protocol_s2,   statuses, table contents and lookups of a
-                         upd_protocol_x, upd_stash,       model of every table
-                         upd_random, upd_random_x,
-                         upd_fill, upd_fill_t4, upd_acl,
-                         upd_acl_s2, upd_acl_random,
-                         upd_acl_random_s2,
-                         upd_acl_random_x, upd_route,
-                         upd_route_s2, upd_route_random,
-                         upd_route_random_s2,
-                         upd_route_random_x
-ACL engine               acl_s1, acl_x                    priority, rule id and mask order, capacity
-route table              lpm_s1, lpm_churn, lpm_x         longest prefix per VRF and family
-bundle controller        bundle_s1, bundle_s2, bundle_x   states, commit point, walks
-sequencer                seq_s1, seq_s2, seq_x            slot order and latency
-key builder              kb_s1, kb_s2                     key selects and metadata bytes
-flag protocol and        formal_em_flags,                 the properties of the formal proofs, in
-generation timing        formal_em_flags_x,               simulation
-                         formal_bundle_gen,
-                         formal_bundle_gen_x
-=======================  ===============================  ===========================================
+======================  ==============================================  ============================================
+unit                    rows                                            checked against
+======================  ==============================================  ============================================
+host interface          host_s1, host_x                                 beat counts, bad commands and completion
+                                                                        order
+registers               csr_s1, csr_x, regs_header                      register map, RW1C, strobes, SLVERR and the
+                                                                        C register header
+exact-match engine      em_engine_s1, em_engine_s2, em_engine_x         lookups of both banks and the stash
+update engine           upd_protocol, upd_protocol_s2, upd_protocol_x,  statuses, table contents and lookups of a
+                        upd_stash, upd_random, upd_random_x,            model of every table
+                        upd_fill, upd_fill_t4, upd_acl, upd_acl_s2,
+                        upd_acl_random, upd_acl_random_s2,
+                        upd_acl_random_x, upd_route, upd_route_s2,
+                        upd_route_random, upd_route_random_s2,
+                        upd_route_random_x
+ACL engine              acl_s1, acl_x                                   priority, rule id and mask order, capacity
+route table             lpm_s1, lpm_churn, lpm_x                        longest prefix per VRF and family
+bundle controller       bundle_s1, bundle_s2, bundle_x                  states, commit point and walks
+sequencer               seq_s1, seq_s2, seq_x                           slot order and latency
+key builder             kb_s1, kb_s2                                    key selects and metadata bytes
+formal properties       formal_em_flags, formal_em_flags_x,             the properties of the flag protocol and
+                        formal_bundle_gen, formal_bundle_gen_x          generation timing proofs, in simulation
+======================  ==============================================  ============================================
 
 Rows ending in ``_x`` start one module from a random state, which the
 simulator gives and Verilator does not.
@@ -64,61 +58,60 @@ The rows below are the top-level rows that show each feature. Every top-level
 row also checks the result of every key, the 96-cycle latency and every
 completion, so these checks are not repeated in the table.
 
-==============================================  ==============================================  ================================
-feature                                         rows                                            bins
-==============================================  ==============================================  ================================
-walk through the tables, gotos, metadata        top_smoke, top_random_traffic,                  ``goto.*``, ``decision.*``
-writes, deciding table                          top_random_traffic_s2
-miss policies drop, goto and punt               top_smoke, top_random_traffic, top_counters     ``miss_policy.*``,
-                                                                                                ``decision.policy_*``
-exact match in tables 0, 2 and 4                top_smoke, top_full_rate, top_churn             ``occupancy.*``
-ACL match and winner order                      top_acl, top_acl_mix                            ``acl_winner.*``
-ACL placement and capacity                      top_acl_capacity, top_acl_layout                ``stash.acl_*``
-longest prefix match, IPv4 and IPv6             top_route_mix, top_route_cover                  ``route_ipv4.*``,
-                                                                                                ``route_ipv6.*``
-key selects and layout commands                 top_layout, top_acl_layout                      ``status.busy``
-bundles: commit, abort, failure                 top_failed_bundles, top_random_traffic          ``bundle_end.*``
-completion statuses                             top_failed_bundles, top_acl_layout,             ``status.*``
-                                                top_route_exhaust
-commit point                                    top_commit_timing, top_route_commit             ``commit_offset.*``
-next OPEN within 2N + 256 cycles                top_reopen, top_route_reopen, top_sweep_reopen
-one key every second cycle, no drop             top_full_rate
-overrun of keys closer than two cycles          top_overrun, top_counters
-completion back-pressure                        top_completion_backpressure
-registers, counters and interrupts              top_registers, top_counters, regs_header
-reset, initialization within 8,400 cycles       top_reset, top_reset_walks,
-                                                top_reset_walks_cuckoo
-fill of 90% with no failed insert               top_fill_t0, top_fill_t4                        ``occupancy.90_to_limit``
-admission limit and replacement                 top_replacement_bound                           ``occupancy.at_limit``
-==============================================  ==============================================  ================================
+=============================================  ===========================================  ===========================
+feature                                        rows                                         bins
+=============================================  ===========================================  ===========================
+walk, gotos, metadata writes, deciding table   top_smoke, top_random_traffic,               ``goto.*``, ``decision.*``
+                                               top_random_traffic_s2
+miss policies drop, goto and punt              top_smoke, top_random_traffic, top_acl       ``miss_policy.*``
+exact match in tables 0, 2 and 4               top_smoke, top_full_rate, top_churn          ``occupancy.*``
+ACL match and winner order                     top_acl, top_acl_mix                         ``acl_winner.*``
+ACL placement and capacity                     top_acl_capacity, top_acl_layout             ``stash.acl_*``
+longest prefix match, IPv4 and IPv6            top_route_mix, top_route_cover               ``route_ipv4.*``,
+                                                                                            ``route_ipv6.*``
+key selects and layout commands                top_layout, top_acl_layout                   ``status.busy``
+bundles with commit, abort and failure         top_failed_bundles, top_random_traffic       ``bundle_end.*``
+completion statuses                            top_failed_bundles, top_acl, top_layout,     ``status.*``
+                                               top_route_exhaust
+commit point                                   top_commit_timing, top_route_commit          ``commit_offset.*``
+next OPEN within 2N + 256 cycles               top_reopen, top_route_reopen,
+                                               top_sweep_reopen
+one key every second cycle with no drop        top_full_rate
+overrun of keys closer than two cycles         top_overrun, top_counters
+completion back-pressure                       top_completion_backpressure
+registers, counters and interrupts             top_registers, top_counters, regs_header
+reset and initialization time                  top_reset, top_reset_walks,
+                                               top_reset_walks_cuckoo
+fill to 90% with no failed insert              top_fill_t0, top_fill_t4                     ``occupancy.fill``
+admission limit and replacement                top_replacement_bound                        ``occupancy.at_limit``
+=============================================  ===========================================  ===========================
 
 Corner cases
 ------------
 
-==================================================  ========================================  ===================================
-corner case                                         rows                                      bins
-==================================================  ========================================  ===================================
-commit in the cycle a key enters (old generation)   top_commit_timing                         ``commit_offset.t``
-keys at t-1, t+3 (old) and t+4 (new)                top_commit_timing                         ``commit_offset.t_minus_1``,
-                                                                                              ``commit_offset.t_plus_3``,
-                                                                                              ``commit_offset.t_plus_4``
-delete and re-add of one key in a bundle            top_delete_readd, top_route_mix           ``bundle_edit.delete_then_add``
-add then delete of one key in a bundle              top_delete_readd                          ``bundle_edit.add_then_delete``
-insert whose kick chain overflows the stash         planned: top_stash_overflow               ``stash.exact_full``,
-                                                                                              ``exact_add.full_below_limit``
-removal of a covering prefix                        top_route_cover                           ``route_delete.covering``
-removal of the default route                        top_route_cover                           ``route_delete.default``
-abort after a trie copy has been half written       top_route_mix, top_trie_grow_abort        ``route_abort.behind_operation``,
-                                                    (planned)                                 ``route_abort.after_changes``
-failure, then COMMIT or ABORT                       top_failed_bundles                        ``bundle_end.failed_commit``,
-                                                                                              ``bundle_end.failed_abort``
-1,025th operation of a bundle                       top_failed_bundles                        ``status.log_full``
-route table out of nodes                            top_route_exhaust                         ``status.no_resources``
-OPEN or layout command during a walk                top_layout, top_sweep_reopen
-reset during a cuckoo move, sweep, rollback,        top_reset_walks, top_reset_walks_cuckoo
-command transfer or route copy
-INT_STATUS event and clear in one cycle             top_registers
-==================================================  ========================================  ===================================
+=================================================  ========================================  ===================================
+corner case                                        rows                                      bins
+=================================================  ========================================  ===================================
+commit in the cycle a key enters                   top_commit_timing                         ``commit_offset.t``
+keys at t-1, t+3 (old set) and t+4 (new set)       top_commit_timing                         ``commit_offset.t_minus_1``,
+                                                                                             ``commit_offset.t_plus_3``,
+                                                                                             ``commit_offset.t_plus_4``
+delete and re-add of one key in a bundle           top_delete_readd, top_route_mix           ``bundle_edit.delete_then_add``
+add then delete of one key in a bundle             top_delete_readd                          ``bundle_edit.add_then_delete``
+insert whose kick chain overflows the stash        top_stash_overflow (planned)              ``stash.exact_full``,
+                                                                                             ``exact_add.full_below_limit``
+removal of a covering prefix                       top_route_cover                           ``route_delete.covering``
+removal of the default route                       top_route_cover                           ``route_delete.default``
+abort after a trie copy has been half written      top_route_mix, top_trie_grow_abort        ``route_abort.behind_operation``,
+                                                   (planned)                                 ``route_abort.after_changes``
+failure, then COMMIT or ABORT                      top_failed_bundles                        ``bundle_end.failed_commit``,
+                                                                                             ``bundle_end.failed_abort``
+1,025th operation of a bundle                      top_failed_bundles                        ``status.log_full``
+route table out of nodes                           top_route_exhaust                         ``status.no_resources``
+OPEN or layout command during a walk               top_layout, top_sweep_reopen
+reset in a cuckoo move, walk, transfer or copy     top_reset_walks, top_reset_walks_cuckoo
+INT_STATUS event and clear in one cycle            top_registers
+=================================================  ========================================  ===================================
 
 Coverage
 --------
@@ -143,89 +136,89 @@ which the COMMIT was accepted. Gotos are counted by their source (an entry or
 a miss policy) and their target, and ``skip`` counts gotos that pass over a
 table. The ACL winner bins tell what set the winner apart from the best other
 matching rule. Occupancy levels are the values read from ``OCCUPANCY`` of an
-exact-match table, in percent of its bank slots, and stash bins are the values
-read from ``STASH_USED``. A cuckoo path is not visible at the ports, so the
+exact-match table: empty, below half of its bank slots, below its 90% fill
+figure, from the fill figure up to the admission limit, and at the limit.
+Stash bins are the values read from ``STASH_USED``. A cuckoo path is not visible at the ports, so the
 fill and the stash stand for it. Route lengths are those of the winning route
 of a lookup.
 
 ======================================  ==================================================
 bin                                     reached by
 ======================================  ==================================================
-``commit_offset.t_minus_1``             top_commit_timing
-``commit_offset.t``                     top_commit_timing
-``commit_offset.t_plus_3``              top_commit_timing
-``commit_offset.t_plus_4``              top_commit_timing
-``miss_policy.drop``                    top_smoke
-``miss_policy.goto``                    top_smoke
-``miss_policy.punt``                    top_smoke
-``decision.entry``                      top_smoke
-``decision.policy_drop``                top_smoke
-``decision.policy_goto``                top_smoke
-``decision.policy_punt``                top_smoke
-``goto.entry_t1``                       top_smoke
-``goto.entry_t2``                       top_smoke
-``goto.entry_t3``                       top_smoke
-``goto.entry_t4``                       top_smoke
-``goto.entry_t5``                       top_smoke
-``goto.entry_end``                      top_smoke
-``goto.entry_skip``                     top_smoke
-``goto.policy_t1``                      top_smoke
-``goto.policy_t2``                      top_smoke
-``goto.policy_t3``                      top_smoke
-``goto.policy_t4``                      top_smoke
-``goto.policy_t5``                      top_smoke
-``goto.policy_end``                     top_smoke
-``goto.policy_skip``                    top_smoke
-``occupancy.empty``                     top_smoke
-``occupancy.below_50``                  top_smoke
-``occupancy.50_to_80``                  top_smoke
-``occupancy.80_to_90``                  top_smoke
-``occupancy.90_to_limit``               top_smoke
-``occupancy.at_limit``                  top_smoke
-``stash.exact_empty``                   top_smoke
-``stash.exact_used``                    top_smoke
+``commit_offset.t_minus_1``             top_commit_timing, top_delete_readd, top_failed_bundles
+``commit_offset.t``                     top_commit_timing, top_acl, top_acl_mix
+``commit_offset.t_plus_3``              top_commit_timing, top_delete_readd, top_replacement_bound
+``commit_offset.t_plus_4``              top_commit_timing, top_acl, top_acl_mix
+``miss_policy.drop``                    top_acl, top_acl_mix, top_route_mix
+``miss_policy.goto``                    top_commit_timing, top_delete_readd, top_failed_bundles
+``miss_policy.punt``                    top_acl, top_acl_mix, top_route_mix
+``decision.entry``                      top_commit_timing, top_delete_readd, top_failed_bundles
+``decision.policy_drop``                top_acl, top_acl_mix, top_route_mix
+``decision.policy_goto``                top_commit_timing, top_delete_readd, top_failed_bundles
+``decision.policy_punt``                top_acl, top_acl_mix, top_route_mix
+``goto.entry_t1``                       top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.entry_t2``                       top_commit_timing, top_failed_bundles, top_replacement_bound
+``goto.entry_t3``                       top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.entry_t4``                       top_commit_timing, top_failed_bundles, top_replacement_bound
+``goto.entry_t5``                       top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.entry_end``                      top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.entry_skip``                     top_commit_timing, top_failed_bundles, top_replacement_bound
+``goto.policy_t1``                      top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.policy_t2``                      top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.policy_t3``                      top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.policy_t4``                      top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.policy_t5``                      top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.policy_end``                     top_commit_timing, top_delete_readd, top_failed_bundles
+``goto.policy_skip``                    top_acl, top_acl_mix, top_smoke
+``occupancy.empty``                     top_commit_timing, top_failed_bundles, top_replacement_bound
+``occupancy.below_half``                top_commit_timing, top_delete_readd, top_failed_bundles
+``occupancy.below_fill``                top_commit_timing
+``occupancy.fill``                      top_replacement_bound
+``occupancy.at_limit``                  top_replacement_bound
+``stash.exact_empty``                   top_commit_timing, top_delete_readd, top_failed_bundles
+``stash.exact_used``                    top_replacement_bound
 ``stash.exact_full``                    planned: top_stash_overflow
-``stash.acl_empty``                     top_smoke
-``stash.acl_used``                      top_smoke
-``stash.acl_full``                      top_smoke
-``acl_winner.single``                   top_smoke
-``acl_winner.priority``                 top_smoke
-``acl_winner.rule_id``                  top_smoke
-``acl_winner.mask_index``               top_smoke
-``route_ipv4.length_0``                 top_smoke
-``route_ipv4.length_1_8``               top_smoke
-``route_ipv4.length_9_16``              top_smoke
-``route_ipv4.length_17_24``             top_smoke
-``route_ipv4.length_25_32``             top_smoke
-``route_ipv6.length_0``                 top_smoke
-``route_ipv6.length_1_8``               top_smoke
-``route_ipv6.length_9_16``              top_smoke
-``route_ipv6.length_17_24``             top_smoke
-``route_ipv6.length_25_32``             top_smoke
-``route_ipv6.length_33_40``             top_smoke
-``route_ipv6.length_41_48``             top_smoke
-``route_ipv6.length_49_56``             top_smoke
-``route_ipv6.length_57_64``             top_smoke
-``status.ok``                           top_smoke
-``status.duplicate``                    top_smoke
-``status.not_found``                    top_smoke
-``status.table_full``                   top_smoke
-``status.no_resources``                 top_smoke
-``status.log_full``                     top_smoke
-``status.busy``                         top_smoke
-``status.bad_command``                  top_smoke
-``status.bundle_failed``                top_smoke
-``status.bad_state``                    top_smoke
-``bundle_end.commit``                   top_smoke
-``bundle_end.abort``                    top_smoke
-``bundle_end.failed_commit``            top_smoke
-``bundle_end.failed_abort``             top_smoke
-``bundle_edit.delete_then_add``         top_smoke
-``bundle_edit.add_then_delete``         top_smoke
-``route_delete.default``                top_smoke
-``route_delete.covering``               top_smoke
-``route_abort.after_changes``           top_smoke
-``route_abort.behind_operation``        top_smoke
+``stash.acl_empty``                     top_commit_timing, top_delete_readd, top_failed_bundles
+``stash.acl_used``                      top_acl_layout
+``stash.acl_full``                      planned: a row that fills the ACL stash
+``acl_winner.single``                   top_acl, top_acl_mix, top_acl_capacity
+``acl_winner.priority``                 top_acl, top_acl_mix
+``acl_winner.rule_id``                  top_acl, top_acl_mix
+``acl_winner.mask_index``               top_acl, top_acl_mix
+``route_ipv4.length_0``                 top_route_cover, top_route_mix, top_counters
+``route_ipv4.length_1_8``               top_route_cover, top_route_mix, top_route_reopen
+``route_ipv4.length_9_16``              top_route_cover, top_route_mix, top_route_commit
+``route_ipv4.length_17_24``             top_route_cover, top_route_mix, top_route_commit
+``route_ipv4.length_25_32``             top_route_cover, top_route_mix, top_route_commit
+``route_ipv6.length_0``                 top_route_cover, top_route_mix, top_counters
+``route_ipv6.length_1_8``               top_route_cover, top_route_mix, top_counters
+``route_ipv6.length_9_16``              top_route_cover, top_route_mix, top_counters
+``route_ipv6.length_17_24``             top_route_mix, top_route_commit, top_counters
+``route_ipv6.length_25_32``             top_route_cover, top_route_mix, top_route_commit
+``route_ipv6.length_33_40``             top_route_mix, top_route_commit, top_counters
+``route_ipv6.length_41_48``             top_route_cover, top_route_mix, top_route_commit
+``route_ipv6.length_49_56``             top_route_cover, top_route_mix, top_route_commit
+``route_ipv6.length_57_64``             top_route_cover, top_route_mix, top_route_commit
+``status.ok``                           top_commit_timing, top_delete_readd, top_failed_bundles
+``status.duplicate``                    top_delete_readd, top_failed_bundles, top_acl
+``status.not_found``                    top_failed_bundles, top_acl, top_acl_mix
+``status.table_full``                   top_failed_bundles, top_replacement_bound
+``status.no_resources``                 top_route_exhaust
+``status.log_full``                     top_failed_bundles
+``status.busy``                         top_acl, top_acl_layout, top_layout
+``status.bad_command``                  top_failed_bundles, top_random_traffic, top_registers
+``status.bundle_failed``                top_delete_readd, top_failed_bundles, top_replacement_bound
+``status.bad_state``                    top_delete_readd, top_acl, top_acl_mix
+``bundle_end.commit``                   top_commit_timing, top_delete_readd, top_failed_bundles
+``bundle_end.abort``                    top_delete_readd, top_failed_bundles, top_acl
+``bundle_end.failed_commit``            top_delete_readd, top_failed_bundles, top_replacement_bound
+``bundle_end.failed_abort``             top_failed_bundles, top_acl, top_random_traffic
+``bundle_edit.delete_then_add``         top_delete_readd, top_replacement_bound, top_acl_mix
+``bundle_edit.add_then_delete``         top_delete_readd, top_acl, top_acl_mix
+``route_delete.default``                top_route_cover, top_route_mix, top_counters
+``route_delete.covering``               top_route_cover, top_route_mix, top_counters
+``route_abort.after_changes``           top_route_mix, top_counters
+``route_abort.behind_operation``        top_route_mix, top_counters
 ``exact_add.full_below_limit``          planned: top_stash_overflow
 ======================================  ==================================================
 

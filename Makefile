@@ -70,7 +70,7 @@ help:
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make synth     full-size synthesis at the slow corner"
 	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests and the register test,"
-	@echo "               at least 90% of each, and every bin of $(COVERAGE_PLAN) hit"
+	@echo "               at least 90% of each, and every required bin of the verification plan hit"
 	@echo "make formal    the SymbiYosys proofs of dv/formal (make formal-faults plants their faults)"
 	@echo "make pnr       not yet built"
 	@echo "make clean     remove $(BUILD_DIR)"

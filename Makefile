@@ -32,9 +32,13 @@ COVERAGE_TESTS ?= top_* regs_header
 #   top_reset_x            need a random start state of one module, which Verilator cannot give;
 #   top_random_traffic_x   their tests run with a defined start state as top_reset and
 #                          top_random_traffic
-COVERAGE_SKIP ?= top_fill_t4 top_reset_x top_random_traffic_x
-# the coverage counters slow every test down, top_churn past TEST_TIMEOUT on a loaded machine
-COVERAGE_TIMEOUT ?= 1800
+#   top_churn, top_layout, are the longest rows under coverage (380 to 680 s each on a loaded
+#   top_route_reopen,      machine) and, over a full coverage run, reached no line, branch or
+#   top_reopen             bin that the other rows left out
+COVERAGE_SKIP ?= top_fill_t4 top_reset_x top_random_traffic_x top_churn top_layout \
+	top_route_reopen top_reopen
+# the coverage counters make a test up to twice as slow as in make test
+COVERAGE_TIMEOUT ?= 1200
 
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 600

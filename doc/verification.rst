@@ -186,7 +186,7 @@ bin                                     reached by
 ``acl_winner.rule_id``                  top_acl, top_acl_mix
 ``acl_winner.mask_index``               top_acl, top_acl_mix
 ``route_ipv4.length_0``                 top_route_cover, top_route_mix, top_counters
-``route_ipv4.length_1_8``               top_route_cover, top_route_mix, top_route_reopen
+``route_ipv4.length_1_8``               top_route_cover, top_route_mix, top_counters
 ``route_ipv4.length_9_16``              top_route_cover, top_route_mix, top_route_commit
 ``route_ipv4.length_17_24``             top_route_cover, top_route_mix, top_route_commit
 ``route_ipv4.length_25_32``             top_route_cover, top_route_mix, top_route_commit
@@ -205,7 +205,7 @@ bin                                     reached by
 ``status.table_full``                   top_failed_bundles, top_replacement_bound
 ``status.no_resources``                 top_route_exhaust
 ``status.log_full``                     top_failed_bundles
-``status.busy``                         top_acl, top_acl_layout, top_layout
+``status.busy``                         top_acl, top_acl_layout, top_reset
 ``status.bad_command``                  top_failed_bundles, top_random_traffic, top_registers
 ``status.bundle_failed``                top_delete_readd, top_failed_bundles, top_replacement_bound
 ``status.bad_state``                    top_delete_readd, top_acl, top_acl_mix

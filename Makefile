@@ -26,9 +26,21 @@ CAPACITY_LIST := dv/tests_capacity.list
 CAPACITY_TIMEOUT ?= 7200
 
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
+COVERAGE_PLAN := doc/verification.rst
 COVERAGE_TESTS ?= top_* regs_header
-# the fill of table 4 measures a target of make test, takes minutes and reaches no further code
-COVERAGE_SKIP ?= top_fill_t4
+# Rows left out of coverage, with the reason for each:
+#   top_fill_t4            measures the fill figure of table 4 for make test, takes minutes and
+#                          reaches no code that top_fill_t0 leaves out
+#   top_reset_x            need a random start state of one module, which Verilator cannot give;
+#   top_random_traffic_x   their tests run with a defined start state as top_reset and
+#                          top_random_traffic
+#   top_churn, top_layout, are the longest rows under coverage (380 to 680 s each on a loaded
+#   top_route_reopen,      machine) and, over a full coverage run, reached no line, branch or
+#   top_reopen             bin that the other rows left out
+COVERAGE_SKIP ?= top_fill_t4 top_reset_x top_random_traffic_x top_churn top_layout \
+	top_route_reopen top_reopen
+# the coverage counters make a test up to twice as slow as in make test
+COVERAGE_TIMEOUT ?= 1200
 
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 600
@@ -60,11 +72,12 @@ help:
 	@echo "make capacity  the route table's capacity fills of $(CAPACITY_LIST) (not in CI)"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   the mutants of $(MUTANTS_TABLE) in state ci"
-	@echo "make ci        lint, test, elab and mutants, as CI runs them"
+	@echo "make ci        lint, test, elab, mutants, formal and coverage, as CI runs them"
 	@echo "make check-tools   the tools that make ci needs, with their versions"
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make synth     full-size synthesis at the slow corner"
-	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests and the register test"
+	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests and the register test,"
+	@echo "               at least 90% of each, and every required bin of the verification plan hit"
 	@echo "make formal    the SymbiYosys proofs of dv/formal (make formal-faults plants their faults)"
 	@echo "make pnr       synthesis, layout and equivalence of each unit of PNR_UNITS, and the gate-level test"
 	@echo "make pnr-units the layout of PNR_UNITS alone; make pnr-gate the gate-level test alone"
@@ -117,14 +130,14 @@ mutants:
 
 check-tools:
 	@missing=0; \
-	for tool in $(PYTHON) shuf verilator slang sby yosys yices-smt2 $(FLOW_CI_TOOLS); do \
+	for tool in $(PYTHON) shuf verilator verilator_coverage slang sby yosys yices-smt2 $(FLOW_CI_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH" >&2; missing=1; }; \
 	done; \
 	if [ $$missing -ne 0 ]; then echo "check-tools: see tools/README.rst for the tools of each step" >&2; exit 1; fi
 	@$(PYTHON) --version; verilator --version; slang --version; $(FLOW_CI_VERSIONS)
 
-ci: check-tools lint test elab mutants formal
-	@echo "ci: lint, test, elab, mutants and formal passed"
+ci: check-tools lint test elab mutants formal coverage
+	@echo "ci: lint, test, elab, mutants, formal and coverage passed"
 	@cat $(BUILD_DIR)/test/summary.txt
 
 ifeq ($(wildcard $(MODELS_MK)),)
@@ -142,10 +155,11 @@ synth:
 
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
-	$(PYTHON) dv/coverage.py --tests $(TESTS_LIST) --select $(foreach test,$(COVERAGE_TESTS),'$(test)') \
+	$(PYTHON) dv/coverage.py --tests $(TESTS_LIST) --known $(KNOWN_FAILURES) \
+	  --select $(foreach test,$(COVERAGE_TESTS),'$(test)') \
 	  --exclude $(foreach test,$(COVERAGE_SKIP),'$(test)') \
-	  --waivers $(COVERAGE_WAIVERS) --build $(BUILD_DIR)/coverage \
-	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	  --waivers $(COVERAGE_WAIVERS) --plan $(COVERAGE_PLAN) --build $(BUILD_DIR)/coverage \
+	  --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT)
 
 pnr:
 	@status=0; \

@@ -25,7 +25,13 @@ module dmt_lpm_engine_checker
     // verilator lint_off UNUSEDSIGNAL
     input lpm_walk_t [LPM_LEVELS:0] level_walk,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                     hit_s26
+    input logic                     hit_s26,
+
+    input logic                                seq_lpm_gen_parity,
+    input logic                                bundle_lpm_flag_parity,
+    input lpm_root_t        [   LPM_ROOTS-1:0] root_q,
+    input logic                                walk_valid_s2,
+    input lpm_root_pointer_t                   pointer_s2
 );
 
   localparam int unsigned FAMILY_BIT = 8;
@@ -99,6 +105,32 @@ module dmt_lpm_engine_checker
 
   // verilator lint_on TICKCOUNT
 
+  // root select
+  lpm_root_index_t   entry_root;
+  lpm_root_t         entry_root_state;
+  lpm_root_pointer_t entry_view;
+
+  assign entry_root = {kb_lpm_key[7:0], kb_lpm_key[FAMILY_BIT]};
+  assign entry_root_state = root_q[entry_root];
+  assign entry_view = (entry_root_state.dirty && seq_lpm_gen_parity == bundle_lpm_flag_parity) ?
+      entry_root_state.pending : entry_root_state.active;
+
+  // No root write, flip, discard or open may change the pointer that a
+  // lookup's own generation sees between its key stage and its root read.
+  a_root_view_held :
+  assert property (seq_lpm_lookup_valid |-> ##ROOT_CYCLES
+      walk_valid_s2 && pointer_s2 == $past(entry_view, ROOT_CYCLES));
+
+  c_root_pending_view :
+  cover property (seq_lpm_lookup_valid && entry_root_state.dirty &&
+                  seq_lpm_gen_parity == bundle_lpm_flag_parity &&
+                  entry_root_state.pending != entry_root_state.active);
+
+  c_root_active_view :
+  cover property (seq_lpm_lookup_valid && entry_root_state.dirty &&
+                  seq_lpm_gen_parity != bundle_lpm_flag_parity &&
+                  entry_root_state.pending != entry_root_state.active);
+
 endmodule
 
 bind dmt_lpm_engine dmt_lpm_engine_checker u_dmt_lpm_engine_checker (
@@ -118,5 +150,10 @@ bind dmt_lpm_engine dmt_lpm_engine_checker u_dmt_lpm_engine_checker (
     .upd_lpm_root_write      (upd_lpm_root_write),
     .lpm_init_done           (lpm_init_done),
     .level_walk              (level_walk),
-    .hit_s26                 (hit_s26)
+    .hit_s26                 (hit_s26),
+    .seq_lpm_gen_parity      (seq_lpm_gen_parity),
+    .bundle_lpm_flag_parity  (bundle_lpm_flag_parity),
+    .root_q                  (root_q),
+    .walk_valid_s2           (walk_valid_s2),
+    .pointer_s2              (pointer_s2)
 );

@@ -19,8 +19,15 @@ module dmt_sequencer_checker
     input logic    result_valid,
     // metadata and generation are left to the testbench
     // verilator lint_off UNUSEDSIGNAL
-    input result_t result
+    input result_t result,
     // verilator lint_on UNUSEDSIGNAL
+
+    input generation_t                    bundle_seq_generation,
+    input logic                           bundle_seq_flag_parity,
+    input miss_policy_t [TABLE_COUNT-1:0] bundle_seq_policy_active,
+    input miss_policy_t [TABLE_COUNT-1:0] bundle_seq_policy_pending,
+    input logic         [TABLE_COUNT-1:0] bundle_seq_policy_dirty,
+    input miss_policy_t [TABLE_COUNT-1:0] slot_policy_engine
 );
 
   logic             accepted_previous;
@@ -196,6 +203,43 @@ module dmt_sequencer_checker
     assert property (result_valid && !result.executed[t] |-> result.action_ptr[t] == '0);
   end
 
+  // miss policy of each generation, as a packet sees it when it is accepted
+  miss_policy_t [TABLE_COUNT-1:0] entry_policy_view;
+  miss_policy_t [TABLE_COUNT-1:0] policy_view_history[LATENCY+1];
+
+  always_comb begin
+    for (int t = 0; t < TABLE_COUNT; t++) begin
+      entry_policy_view[t] = (bundle_seq_policy_dirty[t] &&
+                              bundle_seq_generation[0] == bundle_seq_flag_parity) ?
+          bundle_seq_policy_pending[t] : bundle_seq_policy_active[t];
+    end
+  end
+
+  assign policy_view_history[0] = entry_policy_view;
+
+  for (genvar k = 1; k <= LATENCY; k++) begin : g_policy_history
+    always_ff @(posedge clk) begin
+      policy_view_history[k] <= policy_view_history[k-1];
+    end
+  end
+
+  // No policy write, flip, discard or open may change the miss policy that a
+  // packet's own generation sees between its acceptance and its engine stage.
+  for (genvar t = 0; t < TABLE_COUNT; t++) begin : g_policy
+    localparam int unsigned ENGINE_CYCLES = (TABLE_KIND[t] == KIND_ACL) ? ACL_LOOKUP_CYCLES :
+        (TABLE_KIND[t] == KIND_LPM) ? LPM_LOOKUP_CYCLES : EM_LOOKUP_CYCLES;
+    localparam int unsigned POLICY_DELAY = SLOT_START[t] + KEY_BUILD_CYCLES + ENGINE_CYCLES;
+
+    a_policy_view_held :
+    assert property (accept_history[POLICY_DELAY] |->
+                     slot_policy_engine[t] == policy_view_history[POLICY_DELAY][t]);
+
+    c_policy_pending_view :
+    cover property (hv_accept && bundle_seq_policy_dirty[t] &&
+                    bundle_seq_generation[0] == bundle_seq_flag_parity &&
+                    bundle_seq_policy_pending[t] != bundle_seq_policy_active[t]);
+  end
+
 endmodule
 
 bind dmt_sequencer dmt_sequencer_checker u_dmt_sequencer_checker (
@@ -211,5 +255,18 @@ bind dmt_sequencer dmt_sequencer_checker u_dmt_sequencer_checker (
     .slot_hit               (slot_hit),
     .seq_csr_overrun        (seq_csr_overrun),
     .result_valid           (result_valid),
-    .result                 (result)
+    .result                 (result),
+    .bundle_seq_generation  (bundle_seq_generation),
+    .bundle_seq_flag_parity (bundle_seq_flag_parity),
+    .bundle_seq_policy_active (bundle_seq_policy_active),
+    .bundle_seq_policy_pending(bundle_seq_policy_pending),
+    .bundle_seq_policy_dirty  (bundle_seq_policy_dirty),
+    .slot_policy_engine({
+      g_slot[5].u_slot.policy_engine,
+      g_slot[4].u_slot.policy_engine,
+      g_slot[3].u_slot.policy_engine,
+      g_slot[2].u_slot.policy_engine,
+      g_slot[1].u_slot.policy_engine,
+      g_slot[0].u_slot.policy_engine
+    })
 );

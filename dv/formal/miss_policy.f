@@ -1,0 +1,12 @@
+rtl/dmt_pkg.sv
+rtl/dmt_ram_sp.sv
+rtl/dmt_bundle_log.sv
+rtl/dmt_bundle_walk.sv
+rtl/dmt_bundle_ctrl.sv
+rtl/dmt_seq_slot.sv
+rtl/checkers/dmt_bundle_checker.sv
+rtl/checkers/dmt_bundle_walk_checker.sv
+-f dv/models.f
+dv/formal/dmt_policy_env.sv
+dv/formal/dmt_policy_checker.sv
+dv/formal/dmt_policy_tb.sv

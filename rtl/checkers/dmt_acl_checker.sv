@@ -45,7 +45,9 @@ module dmt_acl_checker
     input logic    [   ACL_MASKS-1:0][  ACL_PRIORITY_W-1:0] mask_priority_s6,
     input logic    [   ACL_MASKS-1:0][   ACL_RULE_ID_W-1:0] mask_rule_id_s6,
     input action_t [   ACL_MASKS-1:0]                       mask_action_s6,
-    input logic    [   ACL_MASKS-1:0]                       mask_win_s6
+    input logic    [   ACL_MASKS-1:0]                       mask_win_s6,
+    input logic                                             stash_committed_s2,
+    input logic    [ACL_MEMORIES-1:0]                       memory_committed_s4
 );
 
   localparam int unsigned COUNT_W = $clog2(ACL_MEMORIES * ACL_WAYS + ACL_STASH + 1);
@@ -277,6 +279,21 @@ module dmt_acl_checker
   c_grant_between_lookups :
   cover property (maint_accept != '0 && $past(lookup_valid_s2));
 
+  // The stash compare at s2 and the memory compare at s4 both use the
+  // packet's own generation against the flag owner of the read issue cycle,
+  // whatever a sweep, rollback or next open writes in between.
+  a_stash_generation :
+  assert property (seq_acl_lookup_valid && acl_init_done |-> ##2
+      stash_committed_s2 == ($past(seq_acl_gen_parity, 2) == bundle_acl_flag_parity));
+
+  a_memory_generation :
+  assert property (seq_acl_lookup_valid && acl_init_done |-> ##4
+      memory_committed_s4 == {ACL_MEMORIES{$past(seq_acl_gen_parity, 4) == $past(
+          bundle_acl_flag_parity, 2)}});
+
+  c_owner_changes_after_read :
+  cover property (lookup_valid_s2 ##1 $changed(bundle_acl_flag_parity));
+
 endmodule
 
 bind dmt_acl_engine dmt_acl_checker u_dmt_acl_checker (
@@ -313,5 +330,24 @@ bind dmt_acl_engine dmt_acl_checker u_dmt_acl_checker (
     .mask_priority_s6      (mask_priority_s6),
     .mask_rule_id_s6       (mask_rule_id_s6),
     .mask_action_s6        (mask_action_s6),
-    .mask_win_s6           (mask_win_s6)
+    .mask_win_s6           (mask_win_s6),
+    .stash_committed_s2    (u_stash.lookup_stash_committed_s2),
+    .memory_committed_s4({
+      g_memory[15].u_memory.lookup_memory_committed_s4,
+      g_memory[14].u_memory.lookup_memory_committed_s4,
+      g_memory[13].u_memory.lookup_memory_committed_s4,
+      g_memory[12].u_memory.lookup_memory_committed_s4,
+      g_memory[11].u_memory.lookup_memory_committed_s4,
+      g_memory[10].u_memory.lookup_memory_committed_s4,
+      g_memory[9].u_memory.lookup_memory_committed_s4,
+      g_memory[8].u_memory.lookup_memory_committed_s4,
+      g_memory[7].u_memory.lookup_memory_committed_s4,
+      g_memory[6].u_memory.lookup_memory_committed_s4,
+      g_memory[5].u_memory.lookup_memory_committed_s4,
+      g_memory[4].u_memory.lookup_memory_committed_s4,
+      g_memory[3].u_memory.lookup_memory_committed_s4,
+      g_memory[2].u_memory.lookup_memory_committed_s4,
+      g_memory[1].u_memory.lookup_memory_committed_s4,
+      g_memory[0].u_memory.lookup_memory_committed_s4
+    })
 );

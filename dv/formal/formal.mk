@@ -1,13 +1,15 @@
 BUILD_DIR ?= build
 FORMAL_BUILD ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 300
+FORMAL_JOBS ?= $(shell nproc)
 FORMAL_SRC := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_SBY := $(sort $(wildcard $(FORMAL_SRC)/*.sby))
 
 # Planted faults: each edit is made in a copy of one RTL file in the build
 # folder, and the fault task of its proof must then fail.
 FORMAL_FAULTS := live_owner pending_delete_visible write_in_lookup_slot drain_short \
-	commit_early owner_is_generation
+	commit_early owner_is_generation root_pending_any_generation root_flip_drops_pending \
+	policy_pending_any_generation policy_discard_keeps_dirty acl_owner_at_compare acl_stash_always_committed
 
 live_owner_SBY := em_flags
 live_owner_FILE := rtl/dmt_em_engine.sv
@@ -34,6 +36,30 @@ owner_is_generation_SBY := bundle_gen
 owner_is_generation_FILE := rtl/dmt_bundle_ctrl.sv
 owner_is_generation_EDIT := s/owner_parity_q <= !generation_q.0.;/owner_parity_q <= generation_q[0];/
 
+root_pending_any_generation_SBY := lpm_roots
+root_pending_any_generation_FILE := rtl/dmt_lpm_engine.sv
+root_pending_any_generation_EDIT := s/assign use_pending_s1 = root_s1.dirty \&\& (lookup_parity_s1 == bundle_lpm_flag_parity);/assign use_pending_s1 = root_s1.dirty;/
+
+root_flip_drops_pending_SBY := lpm_roots
+root_flip_drops_pending_FILE := rtl/dmt_lpm_engine.sv
+root_flip_drops_pending_EDIT := s/root_q.root..active <= root_q.root..pending;/root_q[root].active <= root_q[root].active;/
+
+policy_pending_any_generation_SBY := miss_policy
+policy_pending_any_generation_FILE := rtl/dmt_seq_slot.sv
+policy_pending_any_generation_EDIT := s/generation_stage.ENGINE_STAGE..0. == bundle_seq_flag_parity) ?/1'b1) ?/
+
+policy_discard_keeps_dirty_SBY := miss_policy
+policy_discard_keeps_dirty_FILE := rtl/dmt_bundle_ctrl.sv
+policy_discard_keeps_dirty_EDIT := s/end else if (table_write || walk_done) begin/end else if (table_write || sweep_end) begin/
+
+acl_owner_at_compare_SBY := acl_flags
+acl_owner_at_compare_FILE := rtl/dmt_acl_engine.sv
+acl_owner_at_compare_EDIT := s/.lookup_memory_committed_s4(lookup_committed_s4),/.lookup_memory_committed_s4(lookup_parity_s2 == bundle_acl_flag_parity),/
+
+acl_stash_always_committed_SBY := acl_flags
+acl_stash_always_committed_FILE := rtl/dmt_acl_engine.sv
+acl_stash_always_committed_EDIT := s/.lookup_stash_committed_s2(lookup_committed_s2),/.lookup_stash_committed_s2(1'b1),/
+
 # one sby task: $(1) file, $(2) task, $(3) work folder; sets result and seconds
 define formal_run
 	start=$$(date +%s); rc=0; \
@@ -49,25 +75,43 @@ endef
 
 .PHONY: formal formal-faults $(addprefix formal-fault-,$(FORMAL_FAULTS))
 
-# every task of every proof but the fault tasks; anything but PASS fails
+# Every task of every proof but the fault tasks, FORMAL_JOBS at a time.
+# Anything but PASS fails, and so does a task that leaves no result.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@status=0; \
+	@status=0; targets=""; \
 	for file in $(FORMAL_SBY); do \
 	  name=$$(basename $$file .sby); \
 	  tasks=$$(sby --dumptasks $$file | grep -v '^fault$$' || true); \
 	  if [ -z "$$tasks" ]; then echo "formal: $$file has no task"; status=1; fi; \
 	  for task in $$tasks; do \
-	    $(call formal_run,$$file,$$task,$(FORMAL_BUILD)/$$name-$$task); \
-	    echo "formal: $$name $$task $$result in $$seconds s"; \
-	    if [ "$$result" != PASS ]; then \
-	      grep -h -E 'failed assertion|unreached cover|ERROR' $(FORMAL_BUILD)/$$name-$$task.log | head -5 || true; \
-	      status=1; \
-	    fi; \
+	    rm -f $(FORMAL_BUILD)/$$name-$$task.result; \
+	    targets="$$targets formal-task-$$name--$$task"; \
 	  done; \
 	done; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $$targets || true; \
+	for target in $$targets; do \
+	  id=$${target#formal-task-}; id=$${id/--/-}; \
+	  if [ ! -f $(FORMAL_BUILD)/$$id.result ]; then \
+	    echo "formal: $$id left no result"; status=1; continue; \
+	  fi; \
+	  read -r result seconds < $(FORMAL_BUILD)/$$id.result; \
+	  echo "formal: $${id/-/ } $$result in $$seconds s"; \
+	  if [ "$$result" != PASS ]; then \
+	    grep -h -E 'failed assertion|unreached cover|ERROR' $(FORMAL_BUILD)/$$id.log | head -5 || true; \
+	    status=1; \
+	  fi; \
+	done; \
+	echo "formal: wall time $$(( $$(date +%s) - start )) s with $(FORMAL_JOBS) jobs"; \
 	if [ $$status -ne 0 ]; then echo "formal: failed, logs in $(FORMAL_BUILD)" >&2; exit 1; fi; \
 	echo "formal: passed"
+
+# one task, named proof--task
+formal-task-%:
+	@name=$${*%%--*}; task=$${*#*--}; dir=$(FORMAL_BUILD)/$$name-$$task; \
+	$(call formal_run,$(FORMAL_SRC)/$$name.sby,$$task,$$dir); \
+	echo "$$result $$seconds" > $$dir.result
 
 formal-faults: $(addprefix formal-fault-,$(FORMAL_FAULTS))
 

@@ -112,6 +112,9 @@ module dmt_acl_flag_env
   logic         [ACL_LOOKUP_CYCLES:1]                           expect_parity_q;
   logic         [ACL_LOOKUP_CYCLES:1]                           expect_hit_q;
   logic         [ACL_LOOKUP_CYCLES:1][      VALUE_W-1:0]        expect_value_q;
+  logic         [        SLOTS-1:0]                             expect_visible;
+  logic         [              4:1][        SLOTS-1:0]          expect_visible_q;
+  logic                                                         compare_ok;
   logic                                                         old_in_flight;
   logic                                                         result_ok;
   logic                                                         init_seen_q;
@@ -425,6 +428,32 @@ module dmt_acl_flag_env
     expect_value_q  <= {expect_value_q[ACL_LOOKUP_CYCLES-1:1], expect_value};
   end
 
+  // slots whose rule the packet's generation sees, checked at the compare stage
+  always_comb begin
+    for (int code = 0; code < SLOTS; code++) begin
+      expect_visible[code] = flags_visible(slot[code].flags, lookup_parity == owner_parity_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expect_visible_q <= {expect_visible_q[3:1], expect_visible};
+  end
+
+  always_comb begin
+    compare_ok = 1'b1;
+    if (expect_valid_q[4]) begin
+      for (int code = 0; code < SLOTS; code++) begin
+        if (code < BANK_SLOTS) begin
+          compare_ok = compare_ok && u_engine.memory_way_hit_s4[code/WAYS_USED][code%WAYS_USED] ==
+              expect_visible_q[4][code];
+        end else begin
+          compare_ok = compare_ok && u_engine.stash_match_s4[code-BANK_SLOTS] ==
+              expect_visible_q[4][code];
+        end
+      end
+    end
+  end
+
   always_comb begin
     old_in_flight = lookup_accept && lookup_parity != gen_parity_q;
     for (int stage = 1; stage <= ACL_LOOKUP_CYCLES; stage++) begin
@@ -612,6 +641,7 @@ module dmt_acl_flag_env
   always_comb begin
     if (rst_n) begin
       a_result_matches_generation : assert (result_ok);
+      a_compare_matches_generation : assert (compare_ok);
       a_owner_generation : assert (owner_ok);
       a_layout : assert (layout_ok);
       a_reads_zero_bucket : assert (reads_ok);
@@ -650,22 +680,21 @@ module dmt_acl_flag_env
     if (rst_n) begin
       c_new_lookup_sees_pending_add :
       cover (lookup_accept && lookup_parity == owner_parity_q && mask_pending_add != '0 &&
-             mask_pending_delete != '0 && expect_hit);
-      c_old_lookup_sees_pending_delete :
-      cover (lookup_accept && lookup_parity != gen_parity_q && mask_pending_delete != '0 &&
-             mask_pending_add != '0 && expect_hit);
+             expect_hit);
+      c_old_lookup_skips_pending_add :
+      cover (lookup_accept && lookup_parity != gen_parity_q && mask_pending_add != '0);
       c_lookup_across_open :
       cover (event_fire && bundle_event == EVENT_OPEN && phase_q == PHASE_SWEEP &&
              expect_valid_q[1] && expect_hit_q[1]);
       c_sweep_write_beside_lookup :
       cover (op_fire && op == WRITER_WALK && phase_q == PHASE_SWEEP && !slot_in_stash &&
              (expect_valid_q[1] || expect_valid_q[3]));
-      c_rollback_restores :
+      c_rollback_beside_lookup :
       cover (op_fire && op == WRITER_WALK && phase_q == PHASE_ROLLBACK &&
-             target.flags == FLAGS_PENDING_DELETE && expect_valid_q[2]);
+             target.flags == FLAGS_PENDING_ADD && expect_valid_q[2]);
       c_stash_against_memory :
-      cover (expect_valid_q[ACL_LOOKUP_CYCLES] && acl_seq_hit && stash_pending &&
-             u_engine.mask_hit_s6[1:0] == 2'b11);
+      cover (lookup_accept && expect_hit && stash_pending && bucket_q[0][0].flags != FLAGS_EMPTY &&
+             shadow_q[lookup_parity][0].present && shadow_q[lookup_parity][1].present);
     end
   end
 `endif

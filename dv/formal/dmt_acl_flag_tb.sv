@@ -38,6 +38,7 @@ module dmt_acl_flag_tb;
   int unsigned                 hits;
   int unsigned                 old_lookups;
   int unsigned                 mixed_lookups;
+  int unsigned                 old_delete_lookups;
   int unsigned                 opens;
   int unsigned                 commits;
   int unsigned                 aborts;
@@ -136,6 +137,13 @@ module dmt_acl_flag_tb;
             break;
           end
         end
+        for (int code = 0; code < SLOTS; code++) begin
+          if (u_env.lookup_parity != u_env.gen_parity_q &&
+              u_env.slot_flags[code] == FLAGS_PENDING_DELETE) begin
+            old_delete_lookups++;
+            break;
+          end
+        end
       end
       if (u_env.event_fire) begin
         case (u_env.bundle_event)
@@ -195,12 +203,13 @@ module dmt_acl_flag_tb;
     failures = u_env.u_dmt_acl_flag_checker.failures;
     $display("lookups %0d (hits %0d, previous generation %0d, with pending rules %0d)", lookups,
              hits, old_lookups, mixed_lookups);
+    $display("lookups of the previous generation beside a pending delete %0d", old_delete_lookups);
     $display("opens %0d commits %0d aborts %0d adds %0d deletes %0d walk writes %0d (%0d beside a lookup)",
              opens, commits, aborts, adds, deletes, walk_writes, walk_beside_lookup);
     $display("stash writes %0d assertion failures %0d", stash_writes, failures);
 
     enough = lookups >= LOOKUPS_MIN && hits >= HITS_MIN && commits >= BUNDLE_EVENTS_MIN &&
-        aborts >= CASE_MIN && old_lookups >= CASE_MIN && mixed_lookups >= CASE_MIN &&
+        aborts >= CASE_MIN && old_lookups >= CASE_MIN && mixed_lookups >= CASE_MIN && old_delete_lookups >= CASE_MIN &&
         stash_writes >= CASE_MIN && walk_beside_lookup >= CASE_MIN;
     if (failures == 0 && enough) begin
       $display("TEST PASSED %s", test_name);

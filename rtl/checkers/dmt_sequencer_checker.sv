@@ -22,7 +22,10 @@ module dmt_sequencer_checker
     input result_t result,
     // verilator lint_on UNUSEDSIGNAL
 
+    // only the parity of the generation decides the policy copy
+    // verilator lint_off UNUSEDSIGNAL
     input generation_t                    bundle_seq_generation,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                           bundle_seq_flag_parity,
     input miss_policy_t [TABLE_COUNT-1:0] bundle_seq_policy_active,
     input miss_policy_t [TABLE_COUNT-1:0] bundle_seq_policy_pending,

@@ -109,7 +109,7 @@ formal:
 
 # one task, named proof--task
 formal-task-%:
-	@name=$${*%%--*}; task=$${*#*--}; dir=$(FORMAL_BUILD)/$$name-$$task; \
+	@id=$*; name=$${id%%--*}; task=$${id#*--}; dir=$(FORMAL_BUILD)/$$name-$$task; \
 	$(call formal_run,$(FORMAL_SRC)/$$name.sby,$$task,$$dir); \
 	echo "$$result $$seconds" > $$dir.result
 

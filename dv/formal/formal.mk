@@ -7,7 +7,7 @@ FORMAL_SBY := $(sort $(wildcard $(FORMAL_SRC)/*.sby))
 
 # Planted faults: each edit is made in a copy of one RTL file in the build
 # folder, and the fault task of its proof must then fail.
-FORMAL_FAULTS := live_owner pending_delete_visible write_in_lookup_slot drain_short \
+FORMAL_FAULTS := live_owner pending_delete_visible write_in_lookup_slot drain_cut_short \
 	commit_early owner_is_generation root_pending_any_generation root_flip_drops_pending \
 	policy_pending_any_generation policy_discard_keeps_dirty acl_owner_at_compare acl_stash_always_committed
 
@@ -24,9 +24,9 @@ write_in_lookup_slot_SBY := em_flags
 write_in_lookup_slot_FILE := rtl/dmt_slot_arbiter.sv
 write_in_lookup_slot_EDIT := s/assign arb_maint_ready = !lookup_grant;/assign arb_maint_ready = 1'b1;/
 
-drain_short_SBY := bundle_gen
-drain_short_FILE := rtl/dmt_bundle_ctrl.sv
-drain_short_EDIT := s/drain_count_q <= DRAIN_COUNT_W'(DRAIN_CYCLES - 1);/drain_count_q <= DRAIN_COUNT_W'(DRAIN_CYCLES - 11);/
+drain_cut_short_SBY := bundle_gen
+drain_cut_short_FILE := rtl/dmt_bundle_ctrl.sv
+drain_cut_short_EDIT := s/drain_count_q <= DRAIN_COUNT_W'(DRAIN_CYCLES - 1);/drain_count_q <= DRAIN_COUNT_W'(DRAIN_CYCLES - 11);/
 
 commit_early_SBY := bundle_gen
 commit_early_FILE := rtl/dmt_bundle_ctrl.sv

@@ -1,0 +1,262 @@
+Formal proofs
+=============
+
+The block promises that no packet observes a mixed state: every packet is
+looked up in the rule set of the generation it entered under, in every
+table, whatever a bundle writes, sweeps, rolls back or opens while the packet
+is in flight. The proofs of ``dv/formal`` check this property unit by unit,
+for the exact-match flags, the ACL flag check, the route table's root select
+and the miss-policy select, together with the generation and commit timing of
+the bundle controller on which all of them rest.
+
+Each proof is a SymbiYosys run on a harness that holds the product RTL
+unchanged, with the sizes of the environment set through the proof's ``-G``
+options. The ACL and route engines take their geometry from the package and
+have no parameters, so only their environments are made small, and the parts
+that stay at full size are cut as described for each proof. ``make formal`` runs every task of every proof but the fault tasks,
+``FORMAL_JOBS`` at a time (default: the number of cores), and fails on any
+result other than PASS, including a time-out past ``FORMAL_TIMEOUT``
+(300 s). ``make formal-faults`` plants the faults listed below and passes
+only when the fault task of each one fails.
+
+Generation model
+----------------
+
+Every harness follows the same abstract bundle protocol. The committed
+generation G and the flag owner F are tracked by parity, as the block tracks
+them (see the microarchitecture description, section Flag owner and
+generation). An open sets F to G + 1, a commit makes G equal to F and starts
+the drain, and the drain is followed by the sweep. An abort or a failed
+bundle starts the rollback instead. A packet carries G, or the previous
+generation while that generation can still be in the pipeline.
+
+The harness keeps a shadow rule set for each generation parity. The open
+copies the set of G into the set of F, and every operation of the open
+bundle changes the set of F alone. The expected result of a packet is read
+from the set of its own generation in the cycle it enters the unit, and the
+unit's result is compared with it when it leaves. A second group of
+assertions states that the unit's stored state, seen through the flags,
+dirty bits and pointers of each generation in use, equals that generation's
+shadow set. These assertions carry the induction and also fail on their own
+when a sweep, rollback, flip or discard breaks the table between packets.
+
+Proofs
+------
+
+.. list-table:: Proofs of the mixed-state property
+   :header-rows: 1
+
+   * - proof
+     - property
+     - harness and size
+     - prove task
+     - engine
+     - planted faults
+     - run time
+   * - em_flags
+     - exact-match result equals the rule set of the packet's generation
+     - ``dmt_em_flag_formal``: 2-bit keys, 2 buckets, 2 ways, 2 stash entries
+     - k-induction, depth 10
+     - smtbmc yices (fault task: abc pdr)
+     - live_owner, pending_delete_visible, write_in_lookup_slot
+     - 334 s
+   * - bundle_gen
+     - generation, commit point and flag owner timing
+     - ``dmt_bundle_gen_formal``: full controller, log records cut
+     - k-induction, depth 12
+     - smtbmc yices (fault task: abc bmc3, depth 112)
+     - drain_cut_short, commit_early, owner_is_generation
+     - 30 s
+   * - acl_flags
+     - ACL result equals the rule set of the packet's generation
+     - ``dmt_acl_flag_formal``: 2 masks, 2 ways per owned memory, 2 stash
+       entries, 2-bit priority and rule id
+     - k-induction, depth 8
+     - smtbmc yices (fault task: bounded, depth 16)
+     - acl_owner_at_compare, acl_stash_always_committed
+     - 443 s
+   * - lpm_roots
+     - the first level reads the root pointer of the packet's generation
+     - ``dmt_lpm_root_formal``: 2 roots
+     - k-induction, depth 4
+     - smtbmc yices (fault task: bounded, depth 10)
+     - root_pending_any_generation, root_flip_drops_pending
+     - 155 s
+   * - miss_policy
+     - a missing packet takes the miss policy of its generation
+     - ``dmt_policy_formal``: full controller, table 1's slot cut to 5 stages
+       with a 1-cycle engine
+     - k-induction, depth 12
+     - smtbmc yices (fault task: bounded, depth 24)
+     - policy_pending_any_generation, policy_discard_keeps_dirty
+     - 112 s
+
+Every prove task is an unbounded proof by k-induction: the base case and the
+induction step both pass at the depth given. Each proof also has a cover task
+that must reach every cover statement of its harness, and a fault task that
+runs a bounded check on the same harness.
+
+ACL flag check
+~~~~~~~~~~~~~~
+
+The harness drives the whole ACL engine (``dmt_acl_engine`` with its
+memories, stash and priority unit) with the zero key. Memory m (m < 2) is
+owned by mask m, every mask value is zero, and the other fourteen memories
+stay unowned. The used slots are two ways of the zero key's bucket in each
+owned memory and two stash entries. An abstract writer adds a rule as
+pending-add, deletes an active rule as pending-delete or a pending-add rule
+outright, and in the sweep or rollback resolves one pending slot per step.
+Memory writes are presented on the maintenance port and wait for a cycle
+that the lookups leave free. A generation holds at most one rule per mask,
+as the interface specification requires for one masked key, and the
+expected result is the best rule of the packet's generation by priority,
+rule id and mask index.
+
+The 256-bucket memories are too large for the solver, so their read data is
+cut. The harness keeps the used ways of the zero bucket itself and assumes
+that a lookup's read returns them as they stood in the read issue cycle, two
+cycles before the data reaches the compare. It also asserts that every
+lookup reads the zero bucket, so the assumption can only hide a fault of the
+memory macro's timing, which the simulation twin covers with the real
+memories. The memory clear is cut as well and the table opens at once.
+
+Besides the result seven cycles later, the harness checks the compare stage
+itself. The slots whose rule the packet's generation sees are recorded when
+the packet enters, and at s4 every way hit of an owned memory and every stash
+match must equal that record. A fault in the flag check then fails three
+cycles earlier, which keeps the fault task short.
+
+Keys and masks other than zero, which select other buckets, and the layout
+commands, which change an owner only while its memory holds no rule, are
+left out of this proof. The top-level tests cover both. The cover task stops
+at depth 8, which reaches a new-generation packet that sees a pending add,
+an old-generation packet that skips it, sweep and rollback writes beside a
+lookup, an open with a lookup in flight, and a stash rule against a memory
+rule. A pending delete seen by an old-generation packet needs a second
+bundle, about ten cycles deeper, and is counted by the simulation twin
+instead.
+
+Route root select
+~~~~~~~~~~~~~~~~~
+
+The harness drives the route engine (``dmt_lpm_engine``) with lookups of the
+first two roots (VRF 0, IPv4 and IPv6) and with root writes, flips and
+discards. A root write sets the pending pointer of a root in the open bundle.
+The flip and the discard arrive one cycle after the end of the sweep or the
+rollback, as the bundle controller registers them, so a next open can meet
+them in the same cycle. The property is checked at the first level's read:
+the walk starts from the pending pointer of a dirty root when the packet's
+generation owns the flags, and from the active pointer otherwise, and that
+pointer equals the one its generation's shadow names. The other 510 roots
+keep their state but are never written or read. The node clear (2,048
+cycles) is cut, and the levels and the result memory lie outside the
+property.
+
+Miss-policy select
+~~~~~~~~~~~~~~~~~~
+
+The harness holds the bundle controller (``dmt_bundle_ctrl``) with its
+double-buffered policies, driven by the abstract update engine of the
+generation timing proof, and one sequencer slot (``dmt_seq_slot``) of
+table 1. Policy writes may address any table. A packet enters the slot with
+G, or with the previous generation during the first 96 cycles after the
+commit point less the slot's engine stage. The property is checked at the
+engine stage, where the slot picks the pending copy of a dirty policy for
+the generation that owns the flags and the active copy otherwise. The log
+records and cancel bits are cut, as in the generation timing proof, because
+only their count sets the length of a walk.
+
+The slot is cut down to a 1-cycle engine and 5 stages, so that the prove
+task runs within the time limit. The policy flip lies past the 100-cycle
+drain, so the cover task runs to a depth of 120 and the fault task, a bounded
+check of depth 24, does not reach it. A bounded check deep enough to catch a
+sweep that keeps the active policy runs far past the time limit, so that
+fault is not among the planted faults. The simulation twin fails on it.
+
+Planted faults
+--------------
+
+Each fault is an edit, made with sed, of a copy of one RTL file in the build
+folder. Its proof's fault task must then fail.
+
+.. table:: Planted faults
+
+   ============================== ================= ==================================================== ============================ ====
+   fault                          file              edit                                                 caught by                    step
+   ============================== ================= ==================================================== ============================ ====
+   acl_owner_at_compare           dmt_acl_engine    the memories compare with the flag owner of the      a_compare_matches_generation 8
+                                                    compare cycle and the parity of the next lookup
+   acl_stash_always_committed     dmt_acl_engine    the stash treats every packet as the flag owner      a_compare_matches_generation 7
+   root_pending_any_generation    dmt_lpm_engine    a dirty root gives its pending pointer to every      a_pointer_of_generation      4
+                                                    generation
+   root_flip_drops_pending        dmt_lpm_engine    the flip clears the dirty bit and keeps the active   a_views_match_shadow         6
+                                                    pointer
+   policy_pending_any_generation  dmt_seq_slot      a dirty policy gives its pending copy to every       a_policy_of_generation       5
+                                                    generation
+   policy_discard_keeps_dirty     dmt_bundle_ctrl   the rollback leaves the dirty bits set               a_idle_clean                 8
+   ============================== ================= ==================================================== ============================ ====
+
+With ``make -j7 formal-faults`` (``FORMAL_TIMEOUT=900``) every planted fault
+of every proof was caught, each within 30 s to 220 s of wall time on the
+shared machine. The fault of the generation timing proof that shortens the
+drain is named ``drain_cut_short``, because the protocol models use the name
+``drain_short`` for a variant of their own and their make variables would
+override it.
+
+Simulation twins
+----------------
+
+Each harness has a testbench that drives it with random choices instead of
+free ones (rows ``formal_*`` of ``dv/tests.list``, each with a second row from
+a random start state). A checker bound into the harness restates its
+properties as concurrent assertions, and the unit's own checker runs beside
+it. A run passes only with no assertion failure and with enough packets,
+commits, aborts, packets of the previous generation, packets that see a
+pending rule and writes of the walk beside a lookup to judge it. The twins
+keep the product sizes where they are cheap: table 1's slot with its 7-cycle
+engine, three masks with four ways and four stash entries, and eight roots.
+
+The unit checkers carry the same property in a form the top-level tests can
+run, without a shadow rule set:
+
+.. table:: Unit checker assertions
+
+   ====================== ========================== ================================================
+   checker                assertion                  statement
+   ====================== ========================== ================================================
+   dmt_acl_checker        a_stash_generation,        the stash at s2 and every memory at s4 compare
+                          a_memory_generation        with the packet's parity against the flag owner
+                                                     of the read issue cycle
+   dmt_lpm_engine_checker a_root_view_held           the pointer read at the root stage is the one
+                                                     the packet's generation saw at the key stage
+   dmt_sequencer_checker  a_policy_view_held         the miss policy taken at a slot's engine stage
+                                                     is the one the packet's generation saw when the
+                                                     packet was accepted
+   ====================== ========================== ================================================
+
+Run times
+---------
+
+The run times in the tables are wall times of one ``make formal`` run with
+eight jobs (``FORMAL_TIMEOUT=900``) on the shared 8-core machine, at a load
+average between 20 and 45. The whole run took 443 s. The solver time of each
+task, as SymbiYosys counts it, is about a third to a half of its wall time.
+
+.. table:: Task run times
+
+   =========== ======= ======= =====================
+   proof       prove   cover   cover depth
+   =========== ======= ======= =====================
+   acl_flags   443 s   231 s   8
+   bundle_gen  30 s    30 s    24
+   em_flags    334 s   182 s   24
+   lpm_roots   155 s   135 s   16
+   miss_policy 112 s   346 s   120
+   =========== ======= ======= =====================
+
+Three tasks ran past the 300 s limit under that load: the ACL prove task,
+the miss-policy cover task and the exact-match prove task. With the default
+limit ``make formal`` fails on them while the machine is that busy. The ACL
+prove task spends about a minute building its model, most of it on the
+sixteen memories' keys and hashes, which stay in the model although only two
+memories are owned.

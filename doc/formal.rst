@@ -197,7 +197,7 @@ folder. Its proof's fault task must then fail.
    ============================== ================= ==================================================== ============================ ====
 
 With ``make -j7 formal-faults`` (``FORMAL_TIMEOUT=900``) every planted fault
-of every proof was caught, each within 30 s to 220 s of wall time on the
+of every proof was caught, each within 26 s to 219 s of wall time on the
 shared machine. The fault of the generation timing proof that shortens the
 drain is named ``drain_cut_short``, because the protocol models use the name
 ``drain_short`` for a variant of their own and their make variables would

@@ -72,7 +72,7 @@ Proofs
      - ``dmt_acl_flag_formal``: 2 masks, 2 ways per owned memory, 2 stash
        entries, 2-bit priority and rule id
      - k-induction, depth 8
-     - smtbmc yices (fault task: bounded, depth 16)
+     - smtbmc yices (fault task: bounded, depth 10)
      - acl_owner_at_compare, acl_stash_always_committed
      - 443 s
    * - lpm_roots

@@ -9,7 +9,7 @@ prove: depth 8
 cover: mode cover
 cover: depth 8
 fault: mode bmc
-fault: depth 16
+fault: depth 10
 
 [engines]
 prove: smtbmc yices

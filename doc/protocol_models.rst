@@ -557,7 +557,7 @@ Under a heavier load the exact-match proof took 119 s.
 Both proofs are unbounded. The bundle covers stop at depth 24, so a sweep
 write and an open after a commit, which lie beyond the 100-cycle drain, are
 not among them: a cover that deep took 7 minutes on this machine. The fault
-run ``drain_short`` reaches a sweep write at step 102, and the simulation
+run ``drain_cut_short`` reaches a sweep write at step 102, and the simulation
 counts thousands of them.
 
 Each fault task uses ABC: ``pdr`` for the exact-match engine and ``bmc3`` to
@@ -573,7 +573,7 @@ depth 112 for the controller. Every planted fault is caught.
    ``pending_delete_visible`` ``dmt_em_match.sv``       pending-delete visible to the owner            ``a_result_matches_generation``   15    37 s
                                                         generation
    ``write_in_lookup_slot``   ``dmt_slot_arbiter.sv``   maintenance granted in the lookup read cycle   ``a_placement``                   5     19 s
-   ``drain_short``            ``dmt_bundle_ctrl.sv``    drain counter loaded 10 cycles short           ``a_sweep_after_drain``           102   12 s
+   ``drain_cut_short``        ``dmt_bundle_ctrl.sv``    drain counter loaded 10 cycles short           ``a_sweep_after_drain``           102   12 s
    ``commit_early``           ``dmt_bundle_ctrl.sv``    commit point one cycle early                   ``a_generation_at_commit``        7     3 s
    ``owner_is_generation``    ``dmt_bundle_ctrl.sv``    an open sets F to G instead of G + 1           ``a_owner_after_open``            3     2 s
    ========================== ========================= ============================================== ================================= ===== =====

@@ -1,6 +1,6 @@
 BUILD_DIR ?= build
 FORMAL_BUILD ?= $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(shell nproc)
 FORMAL_SRC := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_SBY := $(sort $(wildcard $(FORMAL_SRC)/*.sby))

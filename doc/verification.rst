@@ -40,12 +40,18 @@ update engine           upd_protocol, upd_protocol_s2, upd_protocol_x,  statuses
                         upd_route_random, upd_route_random_s2,
                         upd_route_random_x
 ACL engine              acl_s1, acl_x                                   priority, rule id and mask order, capacity
-route table             lpm_s1, lpm_churn, lpm_x                        longest prefix per VRF and family
+route table             lpm_s1, lpm_churn, lpm_x, and lpm_capacity4     longest prefix per VRF and family, capacity
+                        and lpm_capacity6 in ``make capacity``
+buddy allocator         buddy_l0, buddy_level, buddy_result,            a leaf model: bases, alignment, merges,
+                        buddy_result_x                                  exhaustion and free counts
 bundle controller       bundle_s1, bundle_s2, bundle_x                  states, commit point and walks
 sequencer               seq_s1, seq_s2, seq_x                           slot order and latency
 key builder             kb_s1, kb_s2                                    key selects and metadata bytes
-formal properties       formal_em_flags, formal_em_flags_x,             the properties of the flag protocol and
-                        formal_bundle_gen, formal_bundle_gen_x          generation timing proofs, in simulation
+formal properties       formal_em_flags, formal_em_flags_x,             the properties of the formal proofs, in
+                        formal_bundle_gen, formal_bundle_gen_x,         simulation (see the document "Formal
+                        formal_acl_flags, formal_acl_flags_x,           proofs")
+                        formal_lpm_roots, formal_lpm_roots_x,
+                        formal_miss_policy, formal_miss_policy_x
 ======================  ==============================================  ============================================
 
 Rows ending in ``_x`` start one module from a random state, which the
@@ -66,16 +72,23 @@ walk, gotos, metadata writes, deciding table   top_smoke, top_random_traffic,   
 miss policies drop, goto and punt              top_smoke, top_random_traffic, top_acl       ``miss_policy.*``
 exact match in tables 0, 2 and 4               top_smoke, top_full_rate, top_churn          ``occupancy.*``
 ACL match and winner order                     top_acl, top_acl_mix                         ``acl_winner.*``
-ACL placement and capacity                     top_acl_capacity, top_acl_layout             ``stash.acl_*``
+ACL placement and capacity                     top_acl_capacity, top_acl_capacity_spread,   ``stash.acl_*``
+                                               top_acl_layout
 longest prefix match, IPv4 and IPv6            top_route_mix, top_route_cover               ``route_ipv4.*``,
                                                                                             ``route_ipv6.*``
 key selects and layout commands                top_layout, top_acl_layout                   ``status.busy``
 bundles with commit, abort and failure         top_failed_bundles, top_random_traffic       ``bundle_end.*``
 completion statuses                            top_failed_bundles, top_acl, top_layout,     ``status.*``
                                                top_route_exhaust
-commit point                                   top_commit_timing, top_route_commit          ``commit_offset.*``
-next OPEN within 2N + 256 cycles               top_reopen, top_route_reopen,
-                                               top_sweep_reopen
+commit point                                   top_commit_timing, top_route_commit,         ``commit_offset.*``
+                                               top_commit_point_* (five rows)
+next OPEN within 2N + 256 cycles               top_reopen, top_reopen_acl, top_trie_reopen,
+                                               top_route_reopen, top_sweep_reopen
+route table free space and the delete reserve  top_trie_level_full, top_trie_grow_abort,
+                                               top_trie_all_roots,
+                                               top_trie_failed_first_order,
+                                               top_trie_shrink_regrow and top_trie_history
+                                               (``dv/tests_long.list``)
 one key every second cycle with no drop        top_full_rate
 overrun of keys closer than two cycles         top_overrun, top_counters
 completion back-pressure                       top_completion_backpressure
@@ -92,18 +105,18 @@ Corner cases
 =================================================  ========================================  ===================================
 corner case                                        rows                                      bins
 =================================================  ========================================  ===================================
-commit in the cycle a key enters                   top_commit_timing                         ``commit_offset.t``
-keys at t-1, t+3 (old set) and t+4 (new set)       top_commit_timing                         ``commit_offset.t_minus_1``,
+commit in the cycle a key enters                   top_commit_point_*, top_commit_timing     ``commit_offset.t``
+keys at t-1, t+3 (old set) and t+4 (new set)       top_commit_point_*, top_commit_timing     ``commit_offset.t_minus_1``,
                                                                                              ``commit_offset.t_plus_3``,
                                                                                              ``commit_offset.t_plus_4``
 delete and re-add of one key in a bundle           top_delete_readd, top_route_mix           ``bundle_edit.delete_then_add``
 add then delete of one key in a bundle             top_delete_readd                          ``bundle_edit.add_then_delete``
-insert whose kick chain overflows the stash        top_stash_overflow (planned)              ``stash.exact_full``,
+insert whose kick chain overflows the stash        top_stash_overflow                        ``stash.exact_full``,
                                                                                              ``exact_add.full_below_limit``
 removal of a covering prefix                       top_route_cover                           ``route_delete.covering``
 removal of the default route                       top_route_cover                           ``route_delete.default``
 abort after a trie copy has been half written      top_route_mix, top_trie_grow_abort        ``route_abort.behind_operation``,
-                                                   (planned)                                 ``route_abort.after_changes``
+                                                                                             ``route_abort.after_changes``
 failure, then COMMIT or ABORT                      top_failed_bundles                        ``bundle_end.failed_commit``,
                                                                                              ``bundle_end.failed_abort``
 1,025th operation of a bundle                      top_failed_bundles                        ``status.log_full``
@@ -177,7 +190,7 @@ bin                                     reached by
 ``occupancy.at_limit``                  top_replacement_bound
 ``stash.exact_empty``                   top_commit_timing, top_delete_readd, top_failed_bundles
 ``stash.exact_used``                    top_replacement_bound
-``stash.exact_full``                    planned: top_stash_overflow
+``stash.exact_full``                    top_stash_overflow
 ``stash.acl_empty``                     top_commit_timing, top_delete_readd, top_failed_bundles
 ``stash.acl_used``                      top_acl_layout
 ``stash.acl_full``                      planned: a row that fills the ACL stash
@@ -219,30 +232,5 @@ bin                                     reached by
 ``route_delete.covering``               top_route_cover, top_route_mix, top_counters
 ``route_abort.after_changes``           top_route_mix, top_counters
 ``route_abort.behind_operation``        top_route_mix, top_counters
-``exact_add.full_below_limit``          planned: top_stash_overflow
+``exact_add.full_below_limit``          top_stash_overflow
 ======================================  ==================================================
-
-Planned rows
-------------
-
-These rows are being added and are not yet in the test list. Each is to be
-listed above once it is in.
-
-=====================================  ==========================================================
-row                                    what it shows
-=====================================  ==========================================================
-commit point rows                      the commit point of an exact-match add, an exact-match
-                                       delete, an ACL add, a route add and a miss policy
-top_stash_overflow                     an insert whose kick chain overflows the full stash
-ACL capacity row                       seven masks of 400 rules and one of 1,296 in table 1
-top_reopen_acl                         next OPEN after ACL-heavy bundles
-top_trie_level_full                    a trie level memory that runs out
-top_trie_grow_abort                    an abort after a trie copy has been half written
-top_trie_shrink_regrow                 arrays that shrink and grow again within bundles
-top_trie_all_roots                     all 512 roots in use
-top_trie_failed_first_order            a failed route operation as the first of its bundle
-top_trie_history                       free counts after long histories of route bundles
-top_trie_reopen                        next OPEN after route-heavy bundles
-buddy_l0, buddy_level, buddy_result,   the buddy allocators of the route table, unit by unit
-buddy_result_x
-=====================================  ==========================================================

@@ -26,15 +26,35 @@ module dmt_buddy_bitmap #(
   localparam int unsigned USED_W = (BITS < WORD_W) ? BITS : WORD_W;
 
   logic [WORDS-1:0] summary_q;
+  logic summary_update_q;
+  logic [WORD_ADDRESS_W-1:0] summary_address_q;
+  logic [WORD_W-1:0] summary_data_q;
 
-  // summary bit per word
+  // Summary bit per word, one cycle behind the write to keep the word's
+  // compare off the write path. An allocation reads the summaries no earlier
+  // than two cycles after a write, so it never sees the old value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_update_q <= 1'b0;
+    end else begin
+      summary_update_q <= write_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_request) begin
+      summary_address_q <= write_address;
+      summary_data_q    <= write_data;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       summary_q <= {WORDS{INIT}};
-    end else if (write_request) begin
+    end else if (summary_update_q) begin
       for (int w = 0; w < WORDS; w++) begin
-        if (write_address == WORD_ADDRESS_W'(w)) begin
-          summary_q[w] <= write_data != '0;
+        if (summary_address_q == WORD_ADDRESS_W'(w)) begin
+          summary_q[w] <= summary_data_q != '0;
         end
       end
     end

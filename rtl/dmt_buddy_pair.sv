@@ -80,19 +80,23 @@ module dmt_buddy_pair #(
     end
   end
 
-  // summaries
+  // Summaries follow the stored rows one cycle later, to keep the row's
+  // compare off the write path. An allocation reads them no earlier than two
+  // cycles after a write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lower_summary_q <= '0;
       upper_summary_q <= {ROWS{UPPER_INIT}};
     end else begin
       for (int r = 0; r < ROWS; r++) begin
-        if (write_address == ROW_ADDRESS_W'(r)) begin
-          if (write_lower_request) begin
-            lower_summary_q[r] <= write_lower != '0;
+        lower_summary_q[r] <= 1'b0;
+        upper_summary_q[r] <= 1'b0;
+        for (int i = 0; i < CODES; i++) begin
+          if (rows_q[r][i] == CODE_LOWER || rows_q[r][i] == CODE_UPPER) begin
+            lower_summary_q[r] <= 1'b1;
           end
-          if (write_upper_request) begin
-            upper_summary_q[r] <= write_upper != '0;
+          if (rows_q[r][i] == CODE_WHOLE) begin
+            upper_summary_q[r] <= 1'b1;
           end
         end
       end

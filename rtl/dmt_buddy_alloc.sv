@@ -156,6 +156,10 @@ module dmt_buddy_alloc
   logic         [       ADDRESS_W-1:0]                pick_base;
   logic                                               alloc_find;
   logic                                               alloc_commit;
+  logic                                               alloc_find_q;
+  logic                                               alloc_commit_q;
+  logic         [          ORDERS-1:0]                alloc_taken_q;
+  logic         [          ORDERS-1:0]                alloc_split_q;
 
   logic         [LPM_FREE_COUNT_W-1:0]                free_count_q;
 
@@ -238,8 +242,30 @@ module dmt_buddy_alloc
     end
   end
 
-  assign alloc_find   = alloc_state_q == ALLOC_FIND;
-  assign alloc_commit = alloc_state_q == ALLOC_COMMIT;
+  // The find and commit steps drive every bitmap, so each has a flop of its
+  // own instead of a decode of the state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_find_q   <= 1'b0;
+      alloc_commit_q <= 1'b0;
+    end else begin
+      alloc_find_q <= (alloc_state_q == ALLOC_WORD && !HAS_RAM) || alloc_state_q == ALLOC_READ_WAIT;
+      alloc_commit_q <= alloc_state_q == ALLOC_FIND;
+    end
+  end
+
+  assign alloc_find   = alloc_find_q;
+  assign alloc_commit = alloc_commit_q;
+
+  // orders taken and split by the commit
+  always_ff @(posedge clk) begin
+    if (alloc_find) begin
+      for (int m = 0; m < ORDERS; m++) begin
+        alloc_taken_q[m] <= alloc_pick_q == lpm_order_t'(m);
+        alloc_split_q[m] <= lpm_order_t'(m) >= alloc_order_q && lpm_order_t'(m) < alloc_pick_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,9 +367,8 @@ module dmt_buddy_alloc
     assign compute_buddy_free[m] = m < ORDER_MAX && bitmap_read_data[m][position^BIT_INDEX_W'(1)];
 
     assign alloc_address = alloc_word_q[BANK_ADDRESS_W-1:0];
-    assign alloc_taken = alloc_commit && alloc_pick_q == lpm_order_t'(m);
-    assign alloc_split = alloc_commit && lpm_order_t'(m) >= alloc_order_q &&
-        lpm_order_t'(m) < alloc_pick_q;
+    assign alloc_taken = alloc_commit && alloc_taken_q[m];
+    assign alloc_split = alloc_commit && alloc_split_q[m];
 
     if (IN_RAM) begin : g_ram_read
       logic [ADDRESS_W-1:0] issue_index;

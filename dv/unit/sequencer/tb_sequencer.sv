@@ -578,6 +578,16 @@ module tb_sequencer;
     end
     $display("TEST STARTED %s", test_name);
 
+    // The bench changes miss policies at random in any cycle, outside the
+    // bundle protocol that these checks take for granted, and checks the
+    // policy each packet saw against its own history instead.
+    $assertoff(0, u_dut.u_dmt_sequencer_checker.g_policy[0].a_policy_view_held);
+    $assertoff(0, u_dut.u_dmt_sequencer_checker.g_policy[1].a_policy_view_held);
+    $assertoff(0, u_dut.u_dmt_sequencer_checker.g_policy[2].a_policy_view_held);
+    $assertoff(0, u_dut.u_dmt_sequencer_checker.g_policy[3].a_policy_view_held);
+    $assertoff(0, u_dut.u_dmt_sequencer_checker.g_policy[4].a_policy_view_held);
+    $assertoff(0, u_dut.u_dmt_sequencer_checker.g_policy[5].a_policy_view_held);
+
     for (int t = 0; t < TABLE_COUNT; t++) begin
       for (int s = 0; s < RESPONSE_SLOTS; s++) begin
         response_cycle[t][s] = NEVER;

@@ -35,16 +35,21 @@ module dmt_buddy_pair #(
     CODE_WHOLE = 2'b11
   } code_e;
 
-  logic [ CODES-1:0][CODE_W-1:0] rows_q          [ROWS];
-  logic [ CODES-1:0][CODE_W-1:0] selected;
-  logic [ CODES-1:0][CODE_W-1:0] written;
-  logic                          write_request;
-  logic [  ROWS-1:0]             lower_summary_q;
-  logic [  ROWS-1:0]             upper_summary_q;
+  logic [        CODES-1:0][CODE_W-1:0] rows_q                 [ROWS];
+  logic [        CODES-1:0][CODE_W-1:0] selected;
+  logic [        CODES-1:0][CODE_W-1:0] written;
+  logic                                 write_request;
+  logic [         ROWS-1:0]             lower_summary_q;
+  logic [         ROWS-1:0]             upper_summary_q;
+  logic                                 summary_lower_update_q;
+  logic                                 summary_upper_update_q;
+  logic [ROW_ADDRESS_W-1:0]             summary_address_q;
+  logic [       WORD_W-1:0]             summary_lower_q;
+  logic [       WORD_W-1:0]             summary_upper_q;
 
   // a short pair leaves the top of the words unused
-  logic [WORD_W-1:0]             unused_lower;
-  logic [WORD_W-1:0]             unused_upper;
+  logic [       WORD_W-1:0]             unused_lower;
+  logic [       WORD_W-1:0]             unused_upper;
 
   assign unused_lower  = write_lower;
   assign unused_upper  = write_upper;
@@ -80,23 +85,39 @@ module dmt_buddy_pair #(
     end
   end
 
-  // Summaries follow the stored rows one cycle later, to keep the row's
+  // Summaries are updated one cycle behind the write, to keep the word
   // compare off the write path. An allocation reads them no earlier than two
   // cycles after a write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_lower_update_q <= 1'b0;
+      summary_upper_update_q <= 1'b0;
+    end else begin
+      summary_lower_update_q <= write_lower_request;
+      summary_upper_update_q <= write_upper_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_request) begin
+      summary_address_q <= write_address;
+      summary_lower_q   <= write_lower;
+      summary_upper_q   <= write_upper;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lower_summary_q <= '0;
       upper_summary_q <= {ROWS{UPPER_INIT}};
     end else begin
       for (int r = 0; r < ROWS; r++) begin
-        lower_summary_q[r] <= 1'b0;
-        upper_summary_q[r] <= 1'b0;
-        for (int i = 0; i < CODES; i++) begin
-          if (rows_q[r][i] == CODE_LOWER || rows_q[r][i] == CODE_UPPER) begin
-            lower_summary_q[r] <= 1'b1;
+        if (summary_address_q == ROW_ADDRESS_W'(r)) begin
+          if (summary_lower_update_q) begin
+            lower_summary_q[r] <= summary_lower_q != '0;
           end
-          if (rows_q[r][i] == CODE_WHOLE) begin
-            upper_summary_q[r] <= 1'b1;
+          if (summary_upper_update_q) begin
+            upper_summary_q[r] <= summary_upper_q != '0;
           end
         end
       end

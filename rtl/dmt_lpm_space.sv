@@ -43,6 +43,7 @@ module dmt_lpm_space
     input  logic [ADDRESS_W-1:0] update_space_retired_base,
     output logic                 space_update_walk_ready,
     input  logic                 update_space_walk_end,
+    output logic                 space_update_releasing,
 
     // buddy allocator
     input  logic                 alloc_space_ready,
@@ -371,6 +372,7 @@ module dmt_lpm_space
   end
 
   assign idle_free = state_q == OP_IDLE && alloc_space_free_ready && (pending_q || scan_q);
+  assign space_update_releasing = scan_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

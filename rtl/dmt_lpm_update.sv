@@ -27,6 +27,7 @@ module dmt_lpm_update
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        bundle_lpm_flip,
     input  logic        bundle_lpm_discard,
+    output logic        lpm_upd_releasing,
 
     // node memories of the engine
     output logic          [LPM_LEVELS-1:0] upd_lpm_node_req_valid,
@@ -191,6 +192,7 @@ module dmt_lpm_update
   logic [MEMORIES-1:0] space_private;
   lpm_result_address_t [MEMORIES-1:0] query_base;
   logic [MEMORIES-1:0] space_walk_ready;
+  logic [MEMORIES-1:0] space_releasing;
   logic walk_end;
 
   // allocators; the bases are watched by the bound checker
@@ -467,6 +469,10 @@ module dmt_lpm_update
       upd_lpm_walk_write.kind == RECORD_ROUTE;
   assign walk_end = bundle_lpm_flip || bundle_lpm_discard;
 
+  // The release starts the cycle after the end of the walk, so the end pulse
+  // counts as release too and no command slips in between.
+  assign lpm_upd_releasing = walk_end || (|space_releasing);
+
   always_comb begin
     for (int k = 0; k < LPM_LEVELS; k++) begin
       walk_allocated[k] = walk_blocks.node_allocated[k].valid;
@@ -531,6 +537,7 @@ module dmt_lpm_update
         .update_space_retired_base     (walk_retired_base[m][ADDRESS_W-1:0]),
         .space_update_walk_ready       (space_walk_ready[m]),
         .update_space_walk_end         (walk_end),
+        .space_update_releasing        (space_releasing[m]),
         .alloc_space_ready             (alloc_ready[m]),
         .space_alloc_request           (alloc_request[m]),
         .space_alloc_order             (alloc_order[m]),

@@ -72,6 +72,7 @@ module dmt_upd_command
     input  status_e     lpmupd_command_status,
     input  logic        lpmupd_command_log_append,
     input  log_record_t lpmupd_command_log_record,
+    input  logic        lpmupd_command_releasing,
 
     // fill of every table, pending entries included, for the layout check
     input logic [TABLE_COUNT-1:0][EM_OCCUPANCY_W-1:0] upd_command_occupancy,
@@ -143,13 +144,14 @@ module dmt_upd_command
     CLASS_ACL_LAYOUT
   } command_class_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     COMMAND_IDLE,
     COMMAND_DECODE,
     COMMAND_DISPATCH,
     COMMAND_WAIT_WALK,
     COMMAND_REQUEST,
     COMMAND_REQUEST_WAIT,
+    COMMAND_SETTLE,
     COMMAND_TABLE,
     COMMAND_FINISH
   } state_e;
@@ -221,6 +223,7 @@ module dmt_upd_command
   status_e                                     status_q;
   bundle_request_e                             request_q;
   logic                                        close_q;
+  logic                                        closing;
   logic                                        request_accept;
   logic                                        log_full;
   logic                                        table_occupied;
@@ -377,6 +380,7 @@ module dmt_upd_command
   end
 
   assign request_accept = upd_bundle_req_valid && bundle_upd_req_ready;
+  assign closing = class_q == CLASS_COMMIT || class_q == CLASS_ABORT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,91 +410,96 @@ module dmt_upd_command
           close_q  <= 1'b0;
           state_q  <= COMMAND_DISPATCH;
         end
+        // commands wait for the route unit to give back its reserve blocks
         COMMAND_DISPATCH: begin
-          state_q <= COMMAND_FINISH;
-          case (class_q)
-            CLASS_BAD: begin
-              status_q <= STATUS_BAD_COMMAND;
-              if (bundle_upd_state == BUNDLE_OPEN) begin
-                request_q <= BUNDLE_REQ_FAIL;
-                state_q   <= COMMAND_REQUEST;
+          if (lpmupd_command_releasing) begin
+            state_q <= COMMAND_DISPATCH;
+          end else begin
+            state_q <= COMMAND_FINISH;
+            case (class_q)
+              CLASS_BAD: begin
+                status_q <= STATUS_BAD_COMMAND;
+                if (bundle_upd_state == BUNDLE_OPEN) begin
+                  request_q <= BUNDLE_REQ_FAIL;
+                  state_q   <= COMMAND_REQUEST;
+                end
               end
-            end
-            CLASS_OPEN: begin
-              if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
-                status_q <= STATUS_BAD_STATE;
-              end else if (bundle_upd_state != BUNDLE_IDLE) begin
-                state_q <= COMMAND_WAIT_WALK;
-              end else begin
-                request_q <= BUNDLE_REQ_OPEN;
-                state_q   <= COMMAND_REQUEST;
+              CLASS_OPEN: begin
+                if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
+                  status_q <= STATUS_BAD_STATE;
+                end else if (bundle_upd_state != BUNDLE_IDLE) begin
+                  state_q <= COMMAND_WAIT_WALK;
+                end else begin
+                  request_q <= BUNDLE_REQ_OPEN;
+                  state_q   <= COMMAND_REQUEST;
+                end
               end
-            end
-            CLASS_COMMIT: begin
-              if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
-                request_q <= BUNDLE_REQ_CLOSE;
-                close_q   <= 1'b1;
-                state_q   <= COMMAND_REQUEST;
-              end else begin
-                status_q <= STATUS_BAD_STATE;
+              CLASS_COMMIT: begin
+                if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
+                  request_q <= BUNDLE_REQ_CLOSE;
+                  close_q   <= 1'b1;
+                  state_q   <= COMMAND_REQUEST;
+                end else begin
+                  status_q <= STATUS_BAD_STATE;
+                end
               end
-            end
-            CLASS_ABORT: begin
-              if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
-                request_q <= BUNDLE_REQ_ABORT;
-                state_q   <= COMMAND_REQUEST;
-              end else begin
-                status_q <= STATUS_BAD_STATE;
+              CLASS_ABORT: begin
+                if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
+                  request_q <= BUNDLE_REQ_ABORT;
+                  state_q   <= COMMAND_REQUEST;
+                end else begin
+                  status_q <= STATUS_BAD_STATE;
+                end
               end
-            end
-            CLASS_EXACT, CLASS_ACL, CLASS_ROUTE, CLASS_POLICY: begin
-              if (bundle_upd_state == BUNDLE_FAILED) begin
-                status_q <= STATUS_BUNDLE_FAILED;
-              end else if (bundle_upd_state != BUNDLE_OPEN) begin
-                status_q <= STATUS_BAD_STATE;
-              end else if (log_full) begin
-                status_q  <= STATUS_LOG_FULL;
-                request_q <= BUNDLE_REQ_FAIL;
-                state_q   <= COMMAND_REQUEST;
-              end else if (class_q == CLASS_POLICY) begin
-                policy_write_q <= 1'b1;
-              end else if (class_q == CLASS_ACL) begin
-                aclupd_start_q <= 1'b1;
-                state_q        <= COMMAND_TABLE;
-              end else if (class_q == CLASS_ROUTE) begin
-                lpmupd_start_q <= 1'b1;
-                state_q        <= COMMAND_TABLE;
-              end else begin
-                emupd_start_q <= 1'b1;
-                state_q       <= COMMAND_TABLE;
+              CLASS_EXACT, CLASS_ACL, CLASS_ROUTE, CLASS_POLICY: begin
+                if (bundle_upd_state == BUNDLE_FAILED) begin
+                  status_q <= STATUS_BUNDLE_FAILED;
+                end else if (bundle_upd_state != BUNDLE_OPEN) begin
+                  status_q <= STATUS_BAD_STATE;
+                end else if (log_full) begin
+                  status_q  <= STATUS_LOG_FULL;
+                  request_q <= BUNDLE_REQ_FAIL;
+                  state_q   <= COMMAND_REQUEST;
+                end else if (class_q == CLASS_POLICY) begin
+                  policy_write_q <= 1'b1;
+                end else if (class_q == CLASS_ACL) begin
+                  aclupd_start_q <= 1'b1;
+                  state_q        <= COMMAND_TABLE;
+                end else if (class_q == CLASS_ROUTE) begin
+                  lpmupd_start_q <= 1'b1;
+                  state_q        <= COMMAND_TABLE;
+                end else begin
+                  emupd_start_q <= 1'b1;
+                  state_q       <= COMMAND_TABLE;
+                end
               end
-            end
-            CLASS_SELECT: begin
-              if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
-                status_q <= STATUS_BAD_STATE;
-              end else if (bundle_upd_state != BUNDLE_IDLE) begin
-                state_q <= COMMAND_WAIT_WALK;
-              end else if (table_occupied) begin
-                status_q <= STATUS_BUSY;
-              end else begin
-                kb_write_q <= 1'b1;
+              CLASS_SELECT: begin
+                if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
+                  status_q <= STATUS_BAD_STATE;
+                end else if (bundle_upd_state != BUNDLE_IDLE) begin
+                  state_q <= COMMAND_WAIT_WALK;
+                end else if (table_occupied) begin
+                  status_q <= STATUS_BUSY;
+                end else begin
+                  kb_write_q <= 1'b1;
+                end
               end
-            end
-            // the acl sub-unit judges BUSY from its own mask and memory fill
-            CLASS_ACL_LAYOUT: begin
-              if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
-                status_q <= STATUS_BAD_STATE;
-              end else if (bundle_upd_state != BUNDLE_IDLE) begin
-                state_q <= COMMAND_WAIT_WALK;
-              end else begin
-                aclupd_start_q <= 1'b1;
-                state_q        <= COMMAND_TABLE;
+              // the acl sub-unit judges BUSY from its own mask and memory fill
+              CLASS_ACL_LAYOUT: begin
+                if (bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED) begin
+                  status_q <= STATUS_BAD_STATE;
+                end else if (bundle_upd_state != BUNDLE_IDLE) begin
+                  state_q <= COMMAND_WAIT_WALK;
+                end else begin
+                  aclupd_start_q <= 1'b1;
+                  state_q        <= COMMAND_TABLE;
+                end
               end
-            end
-            default: begin
-              status_q <= STATUS_BAD_COMMAND;
-            end
-          endcase
+              default: begin
+                status_q <= STATUS_BAD_COMMAND;
+              end
+            endcase
+          end
         end
         COMMAND_WAIT_WALK: begin
           // one cycle after IDLE so that the last walk write is in the occupancy
@@ -499,12 +508,21 @@ module dmt_upd_command
           end
         end
         COMMAND_REQUEST: begin
-          if (request_accept) begin
-            state_q <= bundle_upd_req_done ? COMMAND_FINISH : COMMAND_REQUEST_WAIT;
+          if (request_accept && bundle_upd_req_done) begin
+            state_q <= closing ? COMMAND_SETTLE : COMMAND_FINISH;
+          end else if (request_accept) begin
+            state_q <= COMMAND_REQUEST_WAIT;
           end
         end
         COMMAND_REQUEST_WAIT: begin
           if (bundle_upd_req_done) begin
+            state_q <= closing ? COMMAND_SETTLE : COMMAND_FINISH;
+          end
+        end
+        // The discard of a rollback comes no later than the done of its closing
+        // request, so the release is already under way when this state is entered.
+        COMMAND_SETTLE: begin
+          if (!lpmupd_command_releasing) begin
             state_q <= COMMAND_FINISH;
           end
         end

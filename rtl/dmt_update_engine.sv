@@ -191,6 +191,7 @@ module dmt_update_engine
   logic                                                         lpmupd_idle;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                         lpmupd_bundle_walk_ready;
+  logic                                                         lpmupd_releasing;
   logic            [LPM_ROUTE_COUNT_W-1:0]                      lpmupd_route_count;
 
   logic            [      TABLE_COUNT-1:0][ EM_OCCUPANCY_W-1:0] table_occupancy;
@@ -266,6 +267,7 @@ module dmt_update_engine
       .lpmupd_command_status      (lpmupd_command_status),
       .lpmupd_command_log_append  (lpmupd_command_log_append),
       .lpmupd_command_log_record  (lpmupd_command_log_record),
+      .lpmupd_command_releasing   (lpmupd_releasing),
       .upd_command_occupancy      (table_occupancy),
       .upd_csr_command_error      (upd_csr_command_error)
   );
@@ -392,6 +394,7 @@ module dmt_update_engine
       .upd_lpm_walk_write      (bundle_upd_walk_write),
       .bundle_lpm_flip         (bundle_lpm_flip),
       .bundle_lpm_discard      (bundle_lpm_discard),
+      .lpm_upd_releasing       (lpmupd_releasing),
       .upd_lpm_node_req_valid  (upd_lpm_node_req_valid),
       .lpm_upd_node_req_ready  (lpm_upd_node_req_ready),
       .upd_lpm_node_req        (upd_lpm_node_req),

@@ -60,7 +60,8 @@ module dmt_lpm_checker
     input logic                [LPM_LEVELS:0] space_trimmed,
     input logic                [LPM_LEVELS:0] space_private,
     input lpm_result_address_t [LPM_LEVELS:0] query_base,
-    input logic                               walk_end
+    input logic                               walk_end,
+    input logic                [LPM_LEVELS:0] space_releasing
 );
 
   localparam int unsigned MEMORIES = LPM_LEVELS + 1;
@@ -259,6 +260,13 @@ module dmt_lpm_checker
   a_bundle_end_idle :
   assert property (bundle_lpm_flip || bundle_lpm_discard |-> !busy_q);
 
+  // a second end of walk would restart the release and free a block twice
+  a_release_not_restarted :
+  assert property (walk_end |-> !(|space_releasing));
+
+  a_release_outside_operation :
+  assert property (upd_lpm_start || busy_q |-> !(|space_releasing));
+
   for (genvar m = 0; m < MEMORIES; m++) begin : g_memory
     // a block reachable from an active root was allocated before the bundle
     // opened, so every write must land in a block the open bundle allocated
@@ -362,5 +370,6 @@ bind dmt_lpm_update dmt_lpm_checker u_dmt_lpm_checker (
     .space_trimmed           (space_trimmed),
     .space_private           (space_private),
     .query_base              (query_base),
-    .walk_end                (walk_end)
+    .walk_end                (walk_end),
+    .space_releasing         (space_releasing)
 );

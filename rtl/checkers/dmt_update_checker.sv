@@ -42,34 +42,36 @@ module dmt_update_checker
     input logic                                      upd_csr_init_done,
 
     // sub-unit internals
-    input logic     [ EM_TABLES-1:0][EM_BANKS-1:0] emupd_select,
-    input logic     [ EM_TABLES-1:0][EM_BANKS-1:0] walk_select,
-    input logic     [ EM_TABLES-1:0]               emupd_stash_select,
-    input logic     [ EM_TABLES-1:0]               walk_stash_select,
-    input logic     [ EM_TABLES-1:0]               walk_frees,
-    input logic                                    emupd_idle,
-    input logic                                    emupd_move,
-    input logic                                    emupd_start,
-    input logic                                    emupd_log_append,
-    input logic                                    emupd_cancel,
-    input logic                                    router_walk_ready,
-    input logic                                    aclupd_start,
-    input logic     [           7:0]               aclupd_opcode,
-    input logic                                    aclupd_idle,
-    input logic                                    aclupd_log_append,
-    input logic                                    aclupd_cancel,
-    input logic                                    aclupd_walk_ready,
-    input logic                                    lpmupd_start,
+    input logic     [  EM_TABLES-1:0][EM_BANKS-1:0] emupd_select,
+    input logic     [  EM_TABLES-1:0][EM_BANKS-1:0] walk_select,
+    input logic     [  EM_TABLES-1:0]               emupd_stash_select,
+    input logic     [  EM_TABLES-1:0]               walk_stash_select,
+    input logic     [  EM_TABLES-1:0]               walk_frees,
+    input logic                                     emupd_idle,
+    input logic                                     emupd_move,
+    input logic                                     emupd_start,
+    input logic                                     emupd_log_append,
+    input logic                                     emupd_cancel,
+    input logic                                     router_walk_ready,
+    input logic                                     aclupd_start,
+    input logic     [            7:0]               aclupd_opcode,
+    input logic                                     aclupd_idle,
+    input logic                                     aclupd_log_append,
+    input logic                                     aclupd_cancel,
+    input logic                                     aclupd_walk_ready,
+    input logic                                     lpmupd_start,
     // the header and the first payload beat decide whether a route command is legal
     // verilator lint_off UNUSEDSIGNAL
-    input command_t                                lpmupd_command,
+    input command_t                                 lpmupd_command,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                    lpmupd_idle,
-    input logic                                    lpmupd_log_append,
-    input logic                                    lpmupd_walk_ready,
-    input logic     [LPM_LEVELS-1:0]               upd_lpm_node_req_valid,
-    input logic                                    upd_lpm_result_req_valid,
-    input logic                                    upd_lpm_root_write
+    input logic                                     lpmupd_idle,
+    input logic                                     lpmupd_log_append,
+    input logic                                     lpmupd_walk_ready,
+    input logic                                     lpmupd_releasing,
+    input logic     [TABLE_COUNT-1:0]               kb_select_write,
+    input logic     [ LPM_LEVELS-1:0]               upd_lpm_node_req_valid,
+    input logic                                     upd_lpm_result_req_valid,
+    input logic                                     upd_lpm_root_write
 );
 
   localparam int unsigned ORDER_DEPTH = 4;
@@ -114,6 +116,11 @@ module dmt_update_checker
   logic [EM_TABLES-1:0][EM_BANKS-1:0][SEEN_INDEX_W:0] seen_position;
   logic move_target_known;
   logic move_target_pending;
+
+  logic completion_valid_q;
+  logic completion_new;
+  logic rollback_closed;
+  logic rollback_closed_q;
 
   logic [LPM_LENGTH_W-1:0] route_length;
   logic route_ipv6;
@@ -296,6 +303,49 @@ module dmt_update_checker
       (lpmupd_command.header.opcode == OP_ROUTE_DELETE ||
        (route_goto > ROUTE_TABLE && (route_goto == TABLE_END ||
                                      route_goto < TABLE_ID_W'(TABLE_COUNT)))));
+
+  // A closing request taken during the release of its own rollback is legal,
+  // because the command was dispatched before the release and its completion
+  // waits for it.
+  a_release_no_start :
+  assert property (lpmupd_releasing |->
+      !emupd_start && !aclupd_start && !lpmupd_start && !upd_bundle_policy_write &&
+      kb_select_write == '0 &&
+      !(request_accept && upd_bundle_req inside {BUNDLE_REQ_OPEN, BUNDLE_REQ_FAIL}));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completion_valid_q <= 1'b0;
+    end else begin
+      completion_valid_q <= upd_cpltx_valid;
+    end
+  end
+
+  assign completion_new = upd_cpltx_valid && !completion_valid_q;
+  assign rollback_closed = completion_new &&
+      ((upd_cpltx_completion.opcode == OP_BUNDLE_ABORT &&
+        upd_cpltx_completion.status == STATUS_OK) ||
+       (upd_cpltx_completion.opcode == OP_BUNDLE_COMMIT &&
+        upd_cpltx_completion.status == STATUS_BUNDLE_FAILED));
+
+  // from the completion of a rollback to the next bundle request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rollback_closed_q <= 1'b0;
+    end else if (request_accept) begin
+      rollback_closed_q <= 1'b0;
+    end else if (rollback_closed) begin
+      rollback_closed_q <= 1'b1;
+    end
+  end
+
+  a_rollback_closed_after_release :
+  assert property (rollback_closed || rollback_closed_q |-> !lpmupd_releasing);
+
+  a_close_after_release :
+  assert property (completion_new &&
+      upd_cpltx_completion.opcode inside {OP_BUNDLE_COMMIT, OP_BUNDLE_ABORT} |->
+      !lpmupd_releasing);
 
   // walk writes
   a_walk_table_legal :
@@ -498,6 +548,8 @@ bind dmt_update_engine dmt_update_checker u_dmt_update_checker (
     .lpmupd_idle             (lpmupd_idle),
     .lpmupd_log_append       (lpmupd_command_log_append),
     .lpmupd_walk_ready       (lpmupd_bundle_walk_ready),
+    .lpmupd_releasing        (lpmupd_releasing),
+    .kb_select_write         (upd_kb_select_write),
     .upd_lpm_node_req_valid  (upd_lpm_node_req_valid),
     .upd_lpm_result_req_valid(upd_lpm_result_req_valid),
     .upd_lpm_root_write      (upd_lpm_root_write)

@@ -450,15 +450,16 @@ each level memory and 1,023 results, and these count against the sizes above.
 ``LPM_FREE_NODES(l)`` and ``LPM_FREE_RESULTS`` count the nodes and results in
 free blocks. Blocks of arrays in either set, blocks waiting for the sweep and
 reserve blocks are not free. The counts change when a route operation
-completes OK, while a sweep or rollback runs and in the 24 cycles after it,
-when the reserve blocks of sizes the committed set no longer holds are freed.
-While a route operation runs they may also count the blocks it holds as
-taken, and a failed route operation leaves them as they were before it. After
-the rollback of a bundle, and those 24 cycles, they are back at their values
-before the bundle opened. Once no bundle is open and no walk runs, a memory's
-count equals its size less the blocks of the committed arrays and less one
-reserve block of each size that the committed arrays use (level 0 has no
-reserve).
+completes OK, and while a sweep or rollback runs and just after it, when the
+reserve blocks of sizes the committed set no longer holds are freed. They are
+settled before the next command starts, and before an ABORT or the closing
+command of a failed bundle completes. While a route operation runs they may
+also count the blocks it holds as taken, and a failed route operation leaves
+them as they were before it. When the ABORT or the closing command of a failed
+bundle completes, they are back at their values before the bundle opened. Once
+no bundle is open and no walk runs, a memory's count equals its size less the
+blocks of the committed arrays and less one reserve block of each size that
+the committed arrays use (level 0 has no reserve).
 
 Registers
 ---------

@@ -447,6 +447,16 @@ held slots of orders without a committed array, lowest order first and at
 most one per free ready, and clears its private bits. This takes at most 24
 cycles. An operation waits for it before it allocates.
 
+``lpm_upd_releasing`` is high from the flip or discard until every memory has
+finished its release. The command unit holds each command at dispatch while it
+is high, and holds the completion of a COMMIT or ABORT after its bundle
+request is done until it falls, so no command, operation or further walk end
+meets a release. A route record that frees two blocks of the result memory (a
+retired block and the upper half of a trimmed one) costs two more cycles, for
+at most nine records of a bundle, and the release adds at most 24 cycles,
+which both fit inside the 2N + 256 cycles allowed for a waiting OPEN (1,651
+cycles measured for 1,024 route records in the top_trie_reopen test).
+
 A lone delete succeeds after any history. Before it starts, a slot is held for
 each order that has a committed array, for no other order, and none is taken,
 because each taken slot is refilled by the block that its record retired and

@@ -372,7 +372,10 @@ module dmt_lpm_space
   end
 
   assign idle_free = state_q == OP_IDLE && alloc_space_free_ready && (pending_q || scan_q);
-  assign space_update_releasing = scan_q;
+
+  // The end pulse counts so that no command slips in before scan_q rises, and
+  // a release with nothing left to free does not hold the command unit.
+  assign space_update_releasing = (update_space_walk_end || scan_q) && (scan_free || pending_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

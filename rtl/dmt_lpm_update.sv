@@ -469,9 +469,7 @@ module dmt_lpm_update
       upd_lpm_walk_write.kind == RECORD_ROUTE;
   assign walk_end = bundle_lpm_flip || bundle_lpm_discard;
 
-  // The release starts the cycle after the end of the walk, so the end pulse
-  // counts as release too and no command slips in between.
-  assign lpm_upd_releasing = walk_end || (|space_releasing);
+  assign lpm_upd_releasing = |space_releasing;
 
   always_comb begin
     for (int k = 0; k < LPM_LEVELS; k++) begin

@@ -262,7 +262,7 @@ module dmt_lpm_checker
 
   // a second end of walk would restart the release and free a block twice
   a_release_not_restarted :
-  assert property (walk_end |-> !(|space_releasing));
+  assert property (walk_end |-> !$past(|space_releasing));
 
   a_release_outside_operation :
   assert property (upd_lpm_start || busy_q |-> !(|space_releasing));

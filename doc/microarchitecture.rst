@@ -447,8 +447,8 @@ held slots of orders without a committed array, lowest order first and at
 most one per free ready, and clears its private bits. This takes at most 24
 cycles. An operation waits for it before it allocates.
 
-``lpm_upd_releasing`` is high from the flip or discard until every memory has
-finished its release. The command unit holds each command at dispatch while it
+``lpm_upd_releasing`` is high from the flip or discard while any memory still
+has a block to free. The command unit holds each command at dispatch while it
 is high, and holds the completion of a COMMIT or ABORT after its bundle
 request is done until it falls, so no command, operation or further walk end
 meets a release. A route record that frees two blocks of the result memory (a

@@ -454,7 +454,7 @@ request is done until it falls, so no command, operation or further walk end
 meets a release. A route record that frees two blocks of the result memory (a
 retired block and the upper half of a trimmed one) costs two more cycles, for
 at most nine records of a bundle, and the release adds at most 24 cycles,
-which both fit inside the 2N + 256 cycles allowed for a waiting OPEN (1,651
+which both fit inside the 2N + 256 cycles allowed for a waiting OPEN (1,650
 cycles measured for 1,024 route records in the top_trie_reopen test).
 
 A lone delete succeeds after any history. Before it starts, a slot is held for

@@ -118,7 +118,8 @@ class dmt_test;
       "route_exhaust": test_route_exhaust();
       "route_timing": test_route_timing();
       "trie_level_full", "trie_grow_abort", "trie_shrink_regrow", "trie_all_roots",
-          "trie_failed_first_order", "trie_history", "trie_reopen":
+          "trie_failed_first_order", "trie_history", "trie_reopen",
+          "trie_release_race":
       test_trie(name);
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase

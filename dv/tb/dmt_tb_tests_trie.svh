@@ -27,6 +27,7 @@ class dmt_trie_tests;
       "trie_failed_first_order": failed_first_order();
       "trie_history": history();
       "trie_reopen": reopen();
+      "trie_release_race": release_race();
       default: dmt_report::error($sformatf("no route table test named %s", which));
     endcase
     test.quiesce();
@@ -586,6 +587,220 @@ class dmt_trie_tests;
     test.wait_commands();
     probe(new_routes, 32);
     probe(old_routes, 16);
+  endtask
+
+  // free counts derived from the committed routes by the block rules of the route table
+  function void derive_free(output int free[9], output int arrays[9][int]);
+    int results[string];
+    int children[string];
+    int node_level[string];
+    string parent[string];
+    foreach (arrays[m]) arrays[m].delete();
+    foreach (model.store[3].committed[id]) begin
+      dmt_rule rule = model.store[3].committed[id];
+      int root = 2 * rule.vrf + rule.family;
+      int target = rule.length == 0 ? 0 : (rule.length - 1) / 8;
+      string above = "";
+      for (int l = 0; l <= target; l++) begin
+        string node = $sformatf("%0d_%0d_%h", root, l, prefix_trim(rule.prefix, 8 * l));
+        if (!node_level.exists(node)) begin
+          node_level[node] = l;
+          parent[node] = above;
+        end
+        above = node;
+      end
+      results[above] = results.exists(above) ? results[above] + 1 : 1;
+    end
+
+    foreach (node_level[node]) begin
+      if (node_level[node] == 0) continue;
+      children[parent[node]] = children.exists(parent[node]) ? children[parent[node]] + 1 : 1;
+    end
+
+    // arrays by memory and block size
+    foreach (node_level[node]) if (node_level[node] == 0) count_array(arrays[0], 1);
+    foreach (children[node]) count_array(arrays[node_level[node]+1], block_size(children[node]));
+    foreach (results[node]) count_array(arrays[8], block_size(results[node]));
+
+    for (int m = 0; m < 9; m++) begin
+      free[m] = m == 8 ? LPM_RESULTS : (m == 0 ? LPM_LEVEL0_NODES : LPM_LEVEL_NODES);
+      foreach (arrays[m][size]) begin
+        free[m] -= size * arrays[m][size];
+        if (m > 0) free[m] -= size;
+      end
+    end
+  endfunction
+
+  function int block_size(int count);
+    int size = 1;
+    while (size < count) size *= 2;
+    return size;
+  endfunction
+
+  function void count_array(ref int sizes[int], input int size);
+    sizes[size] = sizes.exists(size) ? sizes[size] + 1 : 1;
+  endfunction
+
+  // Wait for no bundle and no walk in STATUS, and for the 24 cycles of reserve release after
+  // the walk, then compare every free count with the derived one.
+  task check_free(longint not_before, string what, output logic [15:0] free[9]);
+    logic [31:0] data;
+    logic [1:0] response;
+    longint accepted;
+    longint limit = test.env.cycle + 200_000;
+    int expected[9];
+    int arrays[9][int];
+    forever begin
+      test.read_register(16'h008, data, response, accepted);
+      if (data[6:4] == BUNDLE_IDLE && data[26:16] == 0) break;
+      if (test.env.cycle > limit) begin
+        dmt_report::error($sformatf("%s: STATUS still reads %08h", what, data));
+        break;
+      end
+      not_before = test.env.cycle + 24;
+    end
+    while (test.env.cycle < not_before) test.cycles(1);
+
+    test.read_lpm_free(free);
+    derive_free(expected, arrays);
+    $display("MEASURE trie_release_race %s cycle=%0d free_nodes_by_level=%s", what, test.env.cycle,
+             test.lpm_free_text(free));
+    for (int m = 0; m < 9; m++)
+      if (int'(free[m]) != expected[m])
+        dmt_report::error($sformatf(
+                          "%s: %s reads %0d free, %0d expected from %0d committed routes",
+                          what,
+                          m == 8 ? "LPM_FREE_RESULTS" : $sformatf(
+                              "LPM_FREE_NODES(%0d)", m
+                          ),
+                          free[m],
+                          expected[m],
+                          model.store[3].count()
+                          ));
+  endtask
+
+  // arrays of one block size in one memory, from the committed routes
+  function int arrays_of(int memory, int size);
+    int free  [9];
+    int arrays[9] [int];
+    derive_free(free, arrays);
+    return arrays[memory].exists(size) ? arrays[memory][size] : 0;
+  endfunction
+
+  // One array is made the only one of its block size in its memory (a child array at level 2
+  // or 7, or a result array) and shrunk below that size by a commit. An OPEN with a short
+  // bundle is queued right behind that COMMIT, so that the bundle meets the release of the
+  // reserve block that the committed set no longer needs.
+  task release_race();
+    string race = "abort";
+    int rounds = 6;
+    void'($value$plusargs("race=%s", race));
+    void'($value$plusargs("rounds=%d", rounds));
+    if (!(race inside {"abort", "operation", "failed"})) begin
+      dmt_report::error($sformatf("no release race named %s", race));
+      return;
+    end
+    for (int round = 0; round < rounds; round++) race_round(race, round);
+  endtask
+
+  task race_round(string race, int round);
+    int vrf = 80 + round;
+    int memory = round % 3 == 0 ? 2 : (round % 3 == 1 ? 8 : 7);
+    int size = $urandom_range(5, 8);
+    int kept = $urandom_range(1, 4);
+    string what = $sformatf(
+        "round %0d (%s, %s)", round, race, memory == 8 ? "results" : $sformatf("level %0d", memory)
+    );
+    logic [47:0] stem = {16'hfd00, $urandom()};
+    logic [7:0] seconds[$];
+    dmt_rule members[$];
+    dmt_rule others[$];
+    dmt_rule deleted[$];
+    dmt_command operations[$];
+    dmt_command closing;
+    dmt_command commit;
+    dmt_command reopen;
+    dmt_command extra[$];
+    logic [15:0] free_before[9];
+    logic [15:0] free_after[9];
+    logic [15:0] free_later[9];
+
+    // the wide array and smaller ones beside it
+    for (int b = 0; b < 256; b++) seconds.push_back(8'(b));
+    seconds.shuffle();
+    for (int i = 0; i < size; i++)
+      case (memory)
+        2: members.push_back(ipv4(vrf, 24, {8'd10, seconds[i], 8'($urandom()), 8'h0}));
+        7: members.push_back(ipv6(vrf, 64, {stem, seconds[i], 8'($urandom())}));
+        default: members.push_back(ipv4(vrf, 16, {8'd20, seconds[i], 16'h0}));
+      endcase
+    for (int i = 0; i < 2; i++) others.push_back(ipv4(vrf, 24, {8'd11, seconds[i], 16'h0100}));
+    others.push_back(ipv4(vrf, 24, {8'd12, seconds[0], 16'h0200}));
+    others.push_back(ipv4(vrf, 16, {8'd21, seconds[0], 16'h0}));
+    for (int i = 0; i < 2; i++) others.push_back(ipv6(vrf, 64, {~stem, seconds[i], 8'h0}));
+    add_all(members, operations);
+    add_all(others, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, {what, ", setup"});
+    if (arrays_of(memory, 8) != 1)
+      dmt_report::error($sformatf(
+                        "%s: %0d arrays of 8 in memory %0d after the setup, 1 intended",
+                        what,
+                        arrays_of(
+                            memory, 8
+                        ),
+                        memory
+                        ));
+    check_free(closing.completion_cycle + 24, {what, " setup"}, free_before);
+    probe(members, 16);
+
+    // shrink below 5, then OPEN right behind the COMMIT
+    members.shuffle();
+    operations.delete();
+    while (members.size() > kept) begin
+      deleted.push_back(members.pop_back());
+      operations.push_back(test.make_route_delete(deleted[$]));
+    end
+    void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
+    foreach (operations[i]) void'(test.send(operations[i], 1'b1));
+    commit = test.send(test.make_control(OP_BUNDLE_COMMIT), 1'b1);
+    reopen = test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1);
+
+    // Re-adds grow the array back to 5 or more, so that the bundle sets aside a reserve block of
+    // the size whose last reserve block the sweep is releasing.
+    if (race == "operation" || (race == "failed" && round % 2 == 1))
+      for (int i = 0; i < 5 - kept; i++)
+        extra.push_back(test.send(test.make_route_add(deleted[i]), 1'b1));
+    if (race == "failed")
+      extra.push_back(test.send(test.make_route_delete(ipv4(vrf, 24, {8'd13, 24'h0})), 1'b1));
+    closing =
+        test.send(test.make_control(race == "failed" ? OP_BUNDLE_COMMIT : OP_BUNDLE_ABORT), 1'b1);
+    test.wait_commands();
+
+    expect_all_ok(operations, commit, {what, ", shrinking bundle"});
+    test.expect_status(reopen, STATUS_OK, {what, ", OPEN behind the commit"});
+    foreach (extra[i])
+      test.expect_status(extra[i],
+                         i == extra.size() - 1 && race == "failed" ? STATUS_NOT_FOUND : STATUS_OK, {
+                         what, ", operation of the reopened bundle"});
+    test.expect_status(closing, race == "failed" ? STATUS_BUNDLE_FAILED : STATUS_OK, {
+                       what, ", closing of the reopened bundle"});
+    if (arrays_of(memory, 8) != 0)
+      dmt_report::error(
+          $sformatf(
+          "%s: %0d arrays of 8 in memory %0d after the shrink", what, arrays_of(memory, 8), memory
+          ));
+    $display("MEASURE trie_release_race %s size=%0d kept=%0d commit=%0d open=%0d closed=%0d", what,
+             size, kept, commit.last_cycle, reopen.completion_cycle, closing.completion_cycle);
+
+    // right after the walk, and again after a long quiet spell
+    check_free(closing.completion_cycle + 24, {what, " after the race"}, free_after);
+    test.cycles(5_000);
+    check_free(0, {what, " after 5000 more cycles"}, free_later);
+    expect_free(free_after, free_later, {what, ", free counts moving with no walk"});
+    probe(members, 16);
+    probe(deleted, 16);
+    probe(others, 8);
   endtask
 endclass
 

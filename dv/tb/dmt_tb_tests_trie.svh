@@ -641,9 +641,8 @@ class dmt_trie_tests;
     sizes[size] = sizes.exists(size) ? sizes[size] + 1 : 1;
   endfunction
 
-  // Wait for no bundle and no walk in STATUS, and for the 24 cycles of reserve release after
-  // the walk, then compare every free count with the derived one.
-  task check_free(longint not_before, string what, output logic [15:0] free[9]);
+  // no bundle and no walk in STATUS, then every free count against the derived one
+  task check_free(string what, output logic [15:0] free[9]);
     logic [31:0] data;
     logic [1:0] response;
     longint accepted;
@@ -657,9 +656,7 @@ class dmt_trie_tests;
         dmt_report::error($sformatf("%s: STATUS still reads %08h", what, data));
         break;
       end
-      not_before = test.env.cycle + 24;
     end
-    while (test.env.cycle < not_before) test.cycles(1);
 
     test.read_lpm_free(free);
     derive_free(expected, arrays);
@@ -751,7 +748,7 @@ class dmt_trie_tests;
                         ),
                         memory
                         ));
-    check_free(closing.completion_cycle + 24, {what, " setup"}, free_before);
+    check_free({what, " setup"}, free_before);
     probe(members, 16);
 
     // shrink below 5, then OPEN right behind the COMMIT
@@ -793,10 +790,10 @@ class dmt_trie_tests;
     $display("MEASURE trie_release_race %s size=%0d kept=%0d commit=%0d open=%0d closed=%0d", what,
              size, kept, commit.last_cycle, reopen.completion_cycle, closing.completion_cycle);
 
-    // right after the walk, and again after a long quiet spell
-    check_free(closing.completion_cycle + 24, {what, " after the race"}, free_after);
+    // right after the closing command, and again after a long quiet spell
+    check_free({what, " after the race"}, free_after);
     test.cycles(5_000);
-    check_free(0, {what, " after 5000 more cycles"}, free_later);
+    check_free({what, " after 5000 more cycles"}, free_later);
     expect_free(free_after, free_later, {what, ", free counts moving with no walk"});
     probe(members, 16);
     probe(deleted, 16);

@@ -693,12 +693,17 @@ class dmt_trie_tests;
     int rounds = 6;
     void'($value$plusargs("race=%s", race));
     void'($value$plusargs("rounds=%d", rounds));
+    stagger = $test$plusargs("stagger");
     if (!(race inside {"abort", "operation", "failed"})) begin
       dmt_report::error($sformatf("no release race named %s", race));
       return;
     end
     for (int round = 0; round < rounds; round++) race_round(race, round);
   endtask
+
+  // With stagger set, the bundle behind the OPEN waits 2 cycles per round after the OPEN
+  // completes, so that its first operation lands at every point of the release after the walk.
+  bit stagger;
 
   task race_round(string race, int round);
     int vrf = 80 + round;
@@ -762,6 +767,10 @@ class dmt_trie_tests;
     foreach (operations[i]) void'(test.send(operations[i], 1'b1));
     commit = test.send(test.make_control(OP_BUNDLE_COMMIT), 1'b1);
     reopen = test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1);
+    if (stagger) begin
+      test.wait_command(reopen);
+      test.cycles(2 * round);
+    end
 
     // Re-adds grow the array back to 5 or more, so that the bundle sets aside a reserve block of
     // the size whose last reserve block the sweep is releasing.
@@ -789,6 +798,8 @@ class dmt_trie_tests;
           ));
     $display("MEASURE trie_release_race %s size=%0d kept=%0d commit=%0d open=%0d closed=%0d", what,
              size, kept, commit.last_cycle, reopen.completion_cycle, closing.completion_cycle);
+    if (extra.size() > 0)
+      $display("MEASURE trie_release_race %s first_operation=%0d", what, extra[0].last_cycle);
 
     // right after the closing command, and again after a long quiet spell
     check_free({what, " after the race"}, free_after);

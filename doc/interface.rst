@@ -334,8 +334,9 @@ cycle t, where N is the number of operations in the committed bundle, while
 the completion stream is ready.
 
 An ABORT, and the closing command of a failed bundle, complete after the
-rollback of the bundle's operations, which takes at most 2N + 64 cycles after
-the abort, or after the failure, with N as above.
+rollback of the bundle's operations and the release of route table reserve
+blocks that follows it, at most 2N + 64 cycles after the abort, or after the
+failure, with N as above.
 
 Layout commands
 ~~~~~~~~~~~~~~~

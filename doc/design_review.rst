@@ -24,7 +24,9 @@ another target is named.
        command has completed and the completion FIFO has room, so acceptance
        fixes the commit point.
      - ``top_commit_timing`` (commit behind a cuckoo insert, keys at t+3 and
-       t+4), ``top_route_timing`` (commit behind a route operation).
+       t+4), ``top_route_commit`` (commit behind a route operation), and the
+       five ``top_commit_point_*`` rows (keys at t-1, t, t+3 and t+4 always
+       present).
    * - ACL capacity under one mask: 3,000 rules under one 5-tuple mask, and
        the 1,025th fails while most ways are free.
      - serious
@@ -37,15 +39,16 @@ another target is named.
      - serious
      - One-hot OR per mask, because a mask has at most one visible hit, then
        an all-against-all compare of the 8 mask winners.
-     - ``make synth``. The full design misses the clock by 9 ps on a route
-       level path (see the README's known issues), and the ACL engine alone
-       met it with 8 ps to spare. No per-slot slack report exists yet.
+     - ``make synth``. Before the route allocators were rebuilt the full
+       design, ACL engines included, met the clock with 22 ps to spare. The
+       README gives the present figure.
    * - Retire frees outrun the reopen budget: 64 deep route changes retire
        576 blocks, and freeing one a cycle misses 2N + 256.
      - serious
      - Each route record lists its allocated and retired blocks, at most one
        per memory, freed in parallel into the allocator flops.
-     - ``top_reopen`` for entry-heavy bundles, ``top_route_timing`` for
+     - ``top_reopen`` for entry-heavy bundles, ``top_reopen_acl`` for
+       ACL-heavy ones, ``top_route_reopen`` and ``top_trie_reopen`` for
        route-heavy ones.
    * - Allocator fragmentation: size-class free lists without merging leave
        no 2-node block after churn while half the level is free.
@@ -87,8 +90,8 @@ another target is named.
      - minor
      - 511-bit internal bitmaps for relative lengths 1 to 8, so boundary
        prefixes live in the parent node and IPv4 uses levels 0 to 3.
-     - ``tb_lpm`` capacity phases (``+phases=capacity4``), run by hand and
-       not in ``make test`` because of their length.
+     - ``make capacity`` (the capacity phases of the route unit bench,
+       ``lpm_capacity4`` and ``lpm_capacity6``).
    * - Cancel bit without an index: deleting a pending-add entry cannot find
        its log record without searching the log.
      - minor
@@ -133,7 +136,8 @@ another target is named.
        least two memories per mask holding rules and a load below about
        80%.
      - ``acl_s1`` capacity part and ``top_acl_capacity`` with 12, 2 and 2
-       memories. The case of seven masks of 400 rules is not tested.
+       memories, ``top_acl_capacity_spread`` with seven masks of 400 rules
+       and one of 1,296, two memories each.
 
 Review of the trie free space
 -----------------------------

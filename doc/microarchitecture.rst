@@ -529,8 +529,11 @@ stays in flops.
 ===============================  ========================  ======  ==============================================
 group                            module                    bits    kept in flops because
 ===============================  ========================  ======  ==============================================
-route allocator bitmaps          ``dmt_buddy_alloc``       63,992  searched and updated in every cycle by the
-                                                                   allocators of the route update unit
+route private marks             ``dmt_lpm_space``         31,744  one bit per block base of every route memory,
+                                                                   all cleared at the end of each walk
+route allocator bitmaps          ``dmt_buddy_alloc``       30,953  summaries and flop orders of the nine
+                                                                   allocators, read by every allocation and free
+                                                                   (registers of the instances, from the last run)
 ACL read data registers          ``dmt_ram_sp``            57,344  output register of the two-cycle read of the
                                                                    ACL memories, a pipeline stage
 header vector                    ``dmt_sequencer``,        40,448  a 512-bit delay line from the input stage
@@ -551,8 +554,10 @@ cuckoo path                      ``dmt_em_cuckoo_path``     6,976  16 entries, r
 route update nodes               ``dmt_lpm_update``         6,325  one node of each level of the current path
 ===============================  ========================  ======  ==============================================
 
-The route roots (512 roots of 23 bits) are the one table of more than 4,096
-bits left in flops. They belong behind ``dmt_ram_sp``, with both pointers of
+The route roots (512 roots of 23 bits) and the route private marks are the
+tables of more than 4,096 bits left in flops. The private marks are cleared
+as a whole at the end of every walk, which a RAM cannot do in one cycle. The
+roots belong behind ``dmt_ram_sp``, with both pointers of
 a root in one word and the dirty bits and the choice of active pointer in
 flops, so that a flip or a discard of every root still takes one cycle. That
 needs the root read of the route update unit (``upd_lpm_root_index`` to

@@ -260,7 +260,8 @@ task dmt_test::test_stash_overflow();
   logic [31:0] data;
   logic [1:0] response;
   longint accepted;
-  bit watching = 1'b1;
+  // static, so that the traffic loop forked below sees the clear at its end
+  static bit watching;
   start();
   host.gap_percent = 0;
 
@@ -300,6 +301,7 @@ task dmt_test::test_stash_overflow();
   parser.start(1'b0);
   foreach (mates[i]) watched.push_back(mates[i]);
   foreach (others[i]) watched.push_back(others[i]);
+  watching = 1'b1;
   fork
     while (watching) begin
       present(hv_for(0, watched[$urandom_range(0, watched.size()-1)]));

@@ -27,12 +27,13 @@ module dmt_buddy_bitmap #(
 
   logic [WORDS-1:0] summary_q;
   logic summary_update_q;
-  logic [WORD_ADDRESS_W-1:0] summary_address_q;
-  logic [WORD_W-1:0] summary_data_q;
+  logic [WORD_ADDRESS_W-1:0] written_address_q;
+  logic [WORD_W-1:0] written_data_q;
 
   // Summary bit per word, one cycle behind the write to keep the word's
   // compare off the write path. An allocation reads the summaries no earlier
-  // than two cycles after a write, so it never sees the old value.
+  // than two cycles after a write, so it never sees the old value. The
+  // registered write also serves the RAM's hold and forwarding.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       summary_update_q <= 1'b0;
@@ -43,8 +44,8 @@ module dmt_buddy_bitmap #(
 
   always_ff @(posedge clk) begin
     if (write_request) begin
-      summary_address_q <= write_address;
-      summary_data_q    <= write_data;
+      written_address_q <= write_address;
+      written_data_q    <= write_data;
     end
   end
 
@@ -53,8 +54,8 @@ module dmt_buddy_bitmap #(
       summary_q <= {WORDS{INIT}};
     end else if (summary_update_q) begin
       for (int w = 0; w < WORDS; w++) begin
-        if (summary_address_q == WORD_ADDRESS_W'(w)) begin
-          summary_q[w] <= summary_data_q != '0;
+        if (written_address_q == WORD_ADDRESS_W'(w)) begin
+          summary_q[w] <= written_data_q != '0;
         end
       end
     end
@@ -112,8 +113,6 @@ module dmt_buddy_bitmap #(
     logic [WORD_ADDRESS_W-1:0] clear_address_q;
     logic                      pending_q;
     logic                      last_valid_q;
-    logic [WORD_ADDRESS_W-1:0] last_address_q;
-    logic [        WORD_W-1:0] last_data_q;
     logic [WORD_ADDRESS_W-1:0] read_address_q;
 
     logic                      ram_request;
@@ -153,8 +152,8 @@ module dmt_buddy_bitmap #(
       end else if (pending_q) begin
         ram_request    = 1'b1;
         ram_write      = 1'b1;
-        ram_address    = last_address_q;
-        ram_write_data = last_data_q;
+        ram_address    = written_address_q;
+        ram_write_data = written_data_q;
       end else if (write_request) begin
         ram_request = 1'b1;
         ram_write   = 1'b1;
@@ -174,13 +173,6 @@ module dmt_buddy_bitmap #(
         end else if (!read_request) begin
           pending_q <= 1'b0;
         end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (write_request) begin
-        last_address_q <= write_address;
-        last_data_q    <= write_data;
       end
     end
 
@@ -207,8 +199,8 @@ module dmt_buddy_bitmap #(
     // A read sees every write issued before it. The only later write it can
     // miss is the last one, so that word is taken from the hold register. The
     // data stays until the next read and follows later writes to its word.
-    assign read_data = (last_valid_q && last_address_q == read_address_q) ?
-        last_data_q : ram_read_data;
+    assign read_data = (last_valid_q && written_address_q == read_address_q) ?
+        written_data_q : ram_read_data;
     assign bitmap_ready = !clear_q;
     assign bitmap_idle = !pending_q;
 

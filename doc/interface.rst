@@ -568,6 +568,10 @@ INT_STATUS event and its clear in one cycle    the bit stays set
 counter event and read in one cycle            the read returns the value before the event;
                                                a key or result is counted from the second
                                                cycle after it is seen at its port
+key counted by the tables it executed          a read accepted in or after the cycle in which
+                                               the key's result is at its port sees the key in
+                                               LOOKUP, HIT and MISS; an earlier read may or
+                                               may not
 key in the cycle after an accepted key         dropped and counted
 reset and anything                             reset wins
 =============================================  ===================================================

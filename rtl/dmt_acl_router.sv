@@ -95,6 +95,33 @@ module dmt_acl_router
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0][MEMORY_OCCUPANCY_W-1:0] memory_occupancy_q;
   logic [ACL_MEMORIES-1:0] aclupd_target;
 
+  // request registers in front of the engines
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] next_valid;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] next_write;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0][ACL_BUCKET_W-1:0] next_bucket;
+  logic [ACL_TABLES-1:0][ACL_WAYS-1:0] next_way_enable;
+  acl_entry_t [ACL_TABLES-1:0] next_entry;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_load;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_taken;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_free;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] aclupd_ready;
+  logic [ACL_TABLES-1:0] write_fields_free;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_valid_q;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_write_q;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0][ACL_BUCKET_W-1:0] request_bucket_q;
+  logic [ACL_TABLES-1:0][ACL_WAYS-1:0] request_way_enable_q;
+  acl_entry_t [ACL_TABLES-1:0] request_entry_q;
+
+  logic [ACL_TABLES-1:0] stash_load;
+  logic [ACL_TABLES-1:0] stash_write_q;
+  logic [ACL_TABLES-1:0][STASH_INDEX_W-1:0] stash_index_q;
+  logic [ACL_TABLES-1:0][ACL_MASK_INDEX_W-1:0] stash_mask_q;
+  acl_entry_t [ACL_TABLES-1:0] stash_entry_q;
+
+  // response registers of the operation's table
+  logic [ACL_MEMORIES-1:0] response_valid_q;
+  acl_entry_t [ACL_MEMORIES-1:0][ACL_WAYS-1:0] response_entries_q;
+
   // Walk writes carry the rule in entry bits 434:0 and write it active unless
   // the whole entry is zero; a rule always has a goto table above zero, so the
   // two never meet. A stash record keeps the rule's mask in bucket bits 2:0.
@@ -114,53 +141,131 @@ module dmt_acl_router
     end
   end
 
-  // port selection; the operation wins a port against a walk write, which
-  // never happens because walks and table writes do not overlap
+  // Every request is registered here and the engine sees only flops, so no
+  // decode of the update unit reaches a RAM pin. A memory register takes a new
+  // request once its last one is taken. The write fields are shared by the
+  // memories of a table, so a write waits until no other write is held.
   for (genvar t = 0; t < ACL_TABLES; t++) begin : g_table
     logic table_is_aclupd;
     logic table_is_walk;
 
     assign table_is_aclupd = aclupd_router_table == table_index_t'(t);
-    assign table_is_walk   = upd_acl_walk_valid && walk_table == table_index_t'(t);
+    assign table_is_walk = upd_acl_walk_valid && walk_table == table_index_t'(t);
+
+    assign write_fields_free[t] =
+        (request_valid_q[t] & request_write_q[t] & ~request_taken[t]) == '0;
 
     for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_memory
       assign aclupd_select[t][j] = table_is_aclupd && aclupd_router_req_valid[j];
       assign walk_select[t][j] = table_is_walk && !upd_acl_walk_write.in_stash &&
           walk_memory == ACL_MEMORY_INDEX_W'(j);
 
-      assign upd_acl_req_valid[t][j] = aclupd_select[t][j] || walk_select[t][j];
-      assign upd_acl_req_write[t][j] = aclupd_select[t][j] ? aclupd_router_req_write : 1'b1;
-      assign upd_acl_req_bucket[t][j] = aclupd_select[t][j] ? aclupd_router_req_bucket[j] :
-          walk_bucket;
-      assign upd_acl_req_way_enable[t][j] = aclupd_select[t][j] ?
-          aclupd_router_req_way_enable : walk_way_enable;
-      assign upd_acl_req_entry[t][j] = aclupd_select[t][j] ? aclupd_router_req_entry : walk_entry;
+      assign next_valid[t][j] = aclupd_select[t][j] || walk_select[t][j];
+      assign next_write[t][j] = aclupd_select[t][j] ? aclupd_router_req_write : 1'b1;
+      assign next_bucket[t][j] = aclupd_select[t][j] ? aclupd_router_req_bucket[j] : walk_bucket;
+
+      assign request_taken[t][j] = request_valid_q[t][j] && acl_upd_req_ready[t][j];
+      assign request_free[t][j] = !request_valid_q[t][j] || request_taken[t][j];
+      assign aclupd_ready[t][j] = request_free[t][j] &&
+          (!aclupd_router_req_write || write_fields_free[t]);
+      assign request_load[t][j] = next_valid[t][j] && request_free[t][j] &&
+          (!next_write[t][j] || write_fields_free[t]);
 
       assign walk_memory_accept[t][j] = walk_select[t][j] && !aclupd_select[t][j] &&
-          acl_upd_req_ready[t][j];
+          request_load[t][j];
     end
 
+    assign next_way_enable[t] = aclupd_select[t] != '0 ? aclupd_router_req_way_enable :
+        walk_way_enable;
+    assign next_entry[t] = aclupd_select[t] != '0 ? aclupd_router_req_entry : walk_entry;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_valid_q[t] <= '0;
+      end else begin
+        request_valid_q[t] <= request_load[t] | (request_valid_q[t] & ~request_taken[t]);
+      end
+    end
+
+    for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_request
+      always_ff @(posedge clk) begin
+        if (request_load[t][j]) begin
+          request_write_q[t][j]  <= next_write[t][j];
+          request_bucket_q[t][j] <= next_bucket[t][j];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if ((request_load[t] & next_write[t]) != '0) begin
+        request_way_enable_q[t] <= next_way_enable[t];
+        request_entry_q[t]      <= next_entry[t];
+      end
+    end
+
+    assign upd_acl_req_valid[t] = request_valid_q[t];
+    assign upd_acl_req_write[t] = request_write_q[t];
+    assign upd_acl_req_bucket[t] = request_bucket_q[t];
+    assign upd_acl_req_way_enable[t] = {ACL_MEMORIES{request_way_enable_q[t]}};
+    assign upd_acl_req_entry[t] = {ACL_MEMORIES{request_entry_q[t]}};
+
+    // A walk stash write waits for a held memory write, so a stash write and
+    // a memory write never reach the engine in one cycle.
     assign aclupd_stash_select[t] = table_is_aclupd && aclupd_router_stash_write;
     assign walk_stash_select[t] = table_is_walk && upd_acl_walk_write.in_stash;
+    assign stash_load[t] = aclupd_stash_select[t] || (walk_stash_select[t] && write_fields_free[t]);
 
-    assign upd_acl_stash_write[t] = aclupd_stash_select[t] || walk_stash_select[t];
-    assign upd_acl_stash_index[t] = aclupd_stash_select[t] ? aclupd_router_stash_index : walk_slot;
-    assign upd_acl_stash_mask[t] = aclupd_stash_select[t] ? aclupd_router_mask : walk_mask;
-    assign upd_acl_stash_entry[t] = aclupd_stash_select[t] ? aclupd_router_stash_entry : walk_entry;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stash_write_q[t] <= 1'b0;
+      end else begin
+        stash_write_q[t] <= stash_load[t];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stash_load[t]) begin
+        stash_index_q[t] <= aclupd_stash_select[t] ? aclupd_router_stash_index : walk_slot;
+        stash_mask_q[t]  <= aclupd_stash_select[t] ? aclupd_router_mask : walk_mask;
+        stash_entry_q[t] <= aclupd_stash_select[t] ? aclupd_router_stash_entry : walk_entry;
+      end
+    end
+
+    assign upd_acl_stash_write[t] = stash_write_q[t];
+    assign upd_acl_stash_index[t] = stash_index_q[t];
+    assign upd_acl_stash_mask[t] = stash_mask_q[t];
+    assign upd_acl_stash_entry[t] = stash_entry_q[t];
 
     assign aclupd_write_accept[t] = aclupd_stash_select[t] ||
-        (aclupd_router_req_write && (aclupd_select[t] & acl_upd_req_ready[t]) != '0);
-    assign walk_accept[t] = walk_stash_select[t] ? !aclupd_stash_select[t] :
+        (aclupd_router_req_write && (aclupd_select[t] & aclupd_ready[t]) != '0);
+    assign walk_accept[t] = walk_stash_select[t] ? stash_load[t] && !aclupd_stash_select[t] :
         walk_memory_accept[t] != '0;
     assign walk_frees[t] = walk_accept[t] && !walk_active;
   end
 
   assign acl_upd_walk_ready = walk_accept != '0;
 
+  // read data of the operation's table, registered before its compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid_q <= '0;
+    end else begin
+      response_valid_q <= acl_upd_rsp_valid[aclupd_router_table];
+    end
+  end
+
+  for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_response
+    always_ff @(posedge clk) begin
+      if (acl_upd_rsp_valid[aclupd_router_table][j]) begin
+        response_entries_q[j] <= acl_upd_rsp_entries[aclupd_router_table][j];
+      end
+    end
+  end
+
   // operation view of its table
-  assign router_aclupd_req_ready = acl_upd_req_ready[aclupd_router_table];
-  assign router_aclupd_rsp_valid = acl_upd_rsp_valid[aclupd_router_table];
-  assign router_aclupd_rsp_entries = acl_upd_rsp_entries[aclupd_router_table];
+  assign router_aclupd_req_ready = aclupd_ready[aclupd_router_table];
+  assign router_aclupd_rsp_valid = response_valid_q;
+  assign router_aclupd_rsp_entries = response_entries_q;
   assign router_aclupd_stash = acl_upd_stash[aclupd_router_table];
   assign router_aclupd_stash_mask = acl_upd_stash_mask[aclupd_router_table];
   assign router_aclupd_mask_occupancy = mask_occupancy_q[aclupd_router_table];

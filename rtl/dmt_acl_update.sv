@@ -250,6 +250,10 @@ module dmt_acl_update
   logic            [ LOG_INDEX_W-1:0]                         cancel_index_q;
   logic                                                       mask_write_q;
   logic                                                       owner_write_q;
+  mask_index_t                                                layout_mask_index_q;
+  logic            [   ACL_KEY_W-1:0]                         layout_mask_value_q;
+  memory_index_t                                              layout_owner_memory_q;
+  acl_owner_t                                                 layout_owner_q;
 
   // ports
   logic            [ACL_MEMORIES-1:0]                         command_req_valid;
@@ -612,13 +616,25 @@ module dmt_acl_update
   assign owner_busy = table_memory_occupancy[owner_argument.memory] != '0 ||
       (owner_now.owned && table_mask_occupancy[owner_now.mask] != '0);
 
+  // The layout fields get registers of their own, loaded with the write
+  // pulse, because the command register also feeds the decode and the
+  // engines spread these fields over every memory.
+  always_ff @(posedge clk) begin
+    if (state_q == ACL_CHECK) begin
+      layout_mask_index_q   <= rule_mask;
+      layout_mask_value_q   <= command_key;
+      layout_owner_memory_q <= owner_argument.memory;
+      layout_owner_q        <= '{owned: !owner_argument.unowned, mask: owner_argument.mask};
+    end
+  end
+
   for (genvar t = 0; t < ACL_TABLES; t++) begin : g_layout
     assign upd_acl_mask_write[t] = mask_write_q && table_q == table_index_t'(t);
-    assign upd_acl_mask_index[t] = rule_mask;
-    assign upd_acl_mask_value[t] = command_key;
+    assign upd_acl_mask_index[t] = layout_mask_index_q;
+    assign upd_acl_mask_value[t] = layout_mask_value_q;
     assign upd_acl_owner_write[t] = owner_write_q && table_q == table_index_t'(t);
-    assign upd_acl_owner_memory[t] = owner_argument.memory;
-    assign upd_acl_owner[t] = '{owned: !owner_argument.unowned, mask: owner_argument.mask};
+    assign upd_acl_owner_memory[t] = layout_owner_memory_q;
+    assign upd_acl_owner[t] = layout_owner_q;
   end
 
   // maintenance requests

@@ -631,6 +631,8 @@ module tb_acl;
         log_cancel[cancel_index] = 1'b1;
       end
     end
+    // a stash write reaches the engine in the cycle of the done pulse and is stored at its end
+    @(posedge clk);
   endtask
 
   task automatic check_outcome(string what, status_e status, status_e expected_status, bit appended,

@@ -41,17 +41,30 @@ module dmt_upd_router
 
   typedef logic [$clog2(EM_TABLES)-1:0] table_index_t;
 
-  em_maint_req_t                                     walk_request;
-  logic          [EM_TABLES-1:0][      EM_BANKS-1:0] emupd_select;
-  logic          [EM_TABLES-1:0][      EM_BANKS-1:0] walk_select;
-  logic          [EM_TABLES-1:0]                     emupd_stash_select;
-  logic          [EM_TABLES-1:0]                     walk_stash_select;
-  logic          [ EM_BANKS-1:0]                     emupd_writes;
-  logic          [EM_TABLES-1:0]                     emupd_write_accept;
-  logic          [EM_TABLES-1:0]                     walk_accept;
-  logic          [EM_TABLES-1:0]                     walk_frees;
-  logic          [EM_TABLES-1:0][EM_OCCUPANCY_W-1:0] occupancy_q;
-  logic          [EM_TABLES-1:0][  STASH_USED_W-1:0] stash_used_q;
+  em_maint_req_t                                         walk_request;
+  logic            [EM_TABLES-1:0][        EM_BANKS-1:0] emupd_select;
+  logic            [EM_TABLES-1:0][        EM_BANKS-1:0] walk_select;
+  logic            [EM_TABLES-1:0]                       emupd_stash_select;
+  logic            [EM_TABLES-1:0]                       walk_stash_select;
+  logic            [ EM_BANKS-1:0]                       emupd_writes;
+  logic            [EM_TABLES-1:0]                       emupd_write_accept;
+  logic            [EM_TABLES-1:0]                       walk_accept;
+  logic            [EM_TABLES-1:0]                       walk_frees;
+  logic            [EM_TABLES-1:0][  EM_OCCUPANCY_W-1:0] occupancy_q;
+  logic            [EM_TABLES-1:0][    STASH_USED_W-1:0] stash_used_q;
+
+  // request registers in front of the engines
+  logic            [EM_TABLES-1:0][        EM_BANKS-1:0] next_valid;
+  em_maint_req_t   [EM_TABLES-1:0][        EM_BANKS-1:0] next_request;
+  logic            [EM_TABLES-1:0][        EM_BANKS-1:0] request_taken;
+  logic            [EM_TABLES-1:0][        EM_BANKS-1:0] request_free;
+  logic            [EM_TABLES-1:0][        EM_BANKS-1:0] request_load;
+  logic            [EM_TABLES-1:0][        EM_BANKS-1:0] request_valid_q;
+  em_maint_req_t   [EM_TABLES-1:0][        EM_BANKS-1:0] request_q;
+  em_stash_write_t [EM_TABLES-1:0]                       next_stash_write;
+  logic            [EM_TABLES-1:0]                       stash_write_q;
+  logic            [EM_TABLES-1:0][EM_STASH_INDEX_W-1:0] stash_index_q;
+  em_entry_t       [EM_TABLES-1:0]                       stash_entry_q;
 
   for (genvar b = 0; b < EM_BANKS; b++) begin : g_write
     assign emupd_writes[b] = emupd_router_req[b].write;
@@ -66,8 +79,11 @@ module dmt_upd_router
     walk_request.entry      = bundle_upd_walk_write.entry;
   end
 
-  // port selection; the sub-unit wins a bank or stash against a walk write,
-  // which never happens because walks and table writes do not overlap
+  // Port selection; the sub-unit wins a bank or stash against a walk write,
+  // which never happens because walks and table writes do not overlap. Every
+  // request and stash write is registered here, so the engines see only flops
+  // on their update ports. A bank register takes a new request once its last
+  // one is taken.
   for (genvar t = 0; t < EM_TABLES; t++) begin : g_table
     logic table_is_emupd;
     logic table_is_walk;
@@ -80,26 +96,68 @@ module dmt_upd_router
       assign emupd_select[t][b] = table_is_emupd && emupd_router_req_valid[b];
       assign walk_select[t][b] = table_is_walk && !bundle_upd_walk_write.in_stash &&
           bundle_upd_walk_write.bank == 1'(b);
-      assign upd_em_req_valid[t][b] = emupd_select[t][b] || walk_select[t][b];
-      assign upd_em_req[t][b] = emupd_select[t][b] ? emupd_router_req[b] : walk_request;
-    end
+      assign next_valid[t][b] = emupd_select[t][b] || walk_select[t][b];
+      assign next_request[t][b] = emupd_select[t][b] ? emupd_router_req[b] : walk_request;
 
-    assign emupd_stash_select[t] = table_is_emupd && emupd_router_stash_write.write;
-    assign walk_stash_select[t]  = table_is_walk && bundle_upd_walk_write.in_stash;
+      assign request_taken[t][b] = request_valid_q[t][b] && em_upd_req_ready[t][b];
+      assign request_free[t][b] = !request_valid_q[t][b] || request_taken[t][b];
+      assign request_load[t][b] = next_valid[t][b] && request_free[t][b];
 
-    always_comb begin
-      upd_em_stash_write[t] = emupd_router_stash_write;
-      if (!emupd_stash_select[t]) begin
-        upd_em_stash_write[t].write = walk_stash_select[t];
-        upd_em_stash_write[t].index = bundle_upd_walk_write.slot;
-        upd_em_stash_write[t].entry = bundle_upd_walk_write.entry;
+      always_ff @(posedge clk) begin
+        if (request_load[t][b]) begin
+          request_q[t][b] <= next_request[t][b];
+        end
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_valid_q[t] <= '0;
+      end else begin
+        request_valid_q[t] <= request_load[t] | (request_valid_q[t] & ~request_taken[t]);
+      end
+    end
+
+    assign upd_em_req_valid[t] = request_valid_q[t];
+    assign upd_em_req[t] = request_q[t];
+
+    assign emupd_stash_select[t] = table_is_emupd && emupd_router_stash_write.write;
+    assign walk_stash_select[t] = table_is_walk && bundle_upd_walk_write.in_stash;
+
+    always_comb begin
+      next_stash_write[t] = emupd_router_stash_write;
+      if (!emupd_stash_select[t]) begin
+        next_stash_write[t].write = walk_stash_select[t];
+        next_stash_write[t].index = bundle_upd_walk_write.slot;
+        next_stash_write[t].entry = bundle_upd_walk_write.entry;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stash_write_q[t] <= 1'b0;
+      end else begin
+        stash_write_q[t] <= next_stash_write[t].write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (next_stash_write[t].write) begin
+        stash_index_q[t] <= next_stash_write[t].index;
+        stash_entry_q[t] <= next_stash_write[t].entry;
+      end
+    end
+
+    assign upd_em_stash_write[t] = '{
+            write: stash_write_q[t],
+            index: stash_index_q[t],
+            entry: stash_entry_q[t]
+        };
+
     assign emupd_write_accept[t] = emupd_stash_select[t] ||
-        |(emupd_select[t] & em_upd_req_ready[t] & emupd_writes);
+        |(emupd_select[t] & request_free[t] & emupd_writes);
     assign walk_accept[t] = walk_stash_select[t] ? !emupd_stash_select[t] :
-        |(walk_select[t] & ~emupd_select[t] & em_upd_req_ready[t]);
+        |(walk_select[t] & ~emupd_select[t] & request_free[t]);
     assign walk_frees[t] = walk_accept[t] && bundle_upd_walk_write.entry.flags == FLAGS_EMPTY;
   end
 
@@ -114,7 +172,7 @@ module dmt_upd_router
     router_emupd_occupancy   = '0;
     for (int t = 0; t < EM_TABLES; t++) begin
       if (emupd_router_table == table_index_t'(t)) begin
-        router_emupd_req_ready   = em_upd_req_ready[t];
+        router_emupd_req_ready   = request_free[t];
         router_emupd_rsp_valid   = em_upd_rsp_valid[t];
         router_emupd_rsp_entries = em_upd_rsp_entries[t];
         router_emupd_stash       = em_upd_stash[t];

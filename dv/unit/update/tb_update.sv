@@ -1612,6 +1612,9 @@ module tb;
   logic [EM_TABLES-1:0][EM_BANKS-1:0][EM_BUCKET_W_MAX-1:0] read_bucket_2;
   logic [EM_TABLES-1:0][EM_BANKS-1:0] read_pending_1;
   logic [EM_TABLES-1:0][EM_BANKS-1:0] read_pending_2;
+  // walk writes handed to the router and not yet taken by a bank; a bank
+  // takes its writes in order and operations never run during a walk
+  int unsigned walk_held[EM_TABLES][EM_BANKS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1639,7 +1642,8 @@ module tb;
               !upd_em_req[t][b].write;
           read_bucket_1[t][b] = upd_em_req[t][b].bucket;
           if (upd_em_req_valid[t][b] && em_upd_req_ready[t][b] && upd_em_req[t][b].write) begin
-            automatic bit walk = bundle_upd_walk_valid && upd_bundle_walk_ready;
+            automatic bit walk = walk_held[t][b] != 0;
+            if (walk) walk_held[t][b]--;
             for (int w = 0; w < EM_WAYS; w++) begin
               if (upd_em_req[t][b].way_enable[w]) begin
                 automatic em_entry_t previous = mirror_get(t, b, upd_em_req[t][b].bucket, w);
@@ -1648,6 +1652,11 @@ module tb;
                 if (!walk) check_overwrite(t, previous, written);
               end
             end
+          end
+          if (bundle_upd_walk_valid && upd_bundle_walk_ready &&
+              bundle_upd_walk_write.kind == RECORD_EXACT && !bundle_upd_walk_write.in_stash &&
+              bundle_upd_walk_write.em_table == 2'(t) && bundle_upd_walk_write.bank == 1'(b)) begin
+            walk_held[t][b]++;
           end
         end
       end

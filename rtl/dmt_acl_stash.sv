@@ -29,24 +29,28 @@ module dmt_acl_stash
     output action_t [ACL_MASKS-1:0]                     stash_priority_action_s5
 );
 
-  acl_entry_t [ACL_STASH-1:0]                       entry_q;
-  logic       [ACL_STASH-1:0][ACL_MASK_INDEX_W-1:0] mask_index_q;
-  logic       [ACL_STASH-1:0][       ACL_KEY_W-1:0] mask_value_q;
+  acl_entry_t   [ACL_STASH-1:0]                       entry_q;
+  logic         [ACL_STASH-1:0][ACL_MASK_INDEX_W-1:0] mask_index_q;
+  logic         [ACL_STASH-1:0][       ACL_KEY_W-1:0] mask_value_q;
 
-  logic       [ACL_STASH-1:0]                       match_s2;
-  logic       [ACL_STASH-1:0]                       match_s3;
-  logic       [ACL_STASH-1:0]                       match_s4;
+  logic         [ACL_STASH-1:0]                       key_match_s2;
+  logic         [ACL_STASH-1:0]                       key_match_s3;
+  logic                                               committed_s3;
+  logic         [ACL_STASH-1:0]                       visible_s3;
+  logic         [ACL_STASH-1:0]                       match_s3;
+  logic         [ACL_STASH-1:0]                       match_s4;
 
   // snapshot of the rule fields, taken with the compare and held two cycles
-  logic       [ACL_STASH-1:0][  ACL_PRIORITY_W-1:0] snapshot_priority_s3;
-  logic       [ACL_STASH-1:0][   ACL_RULE_ID_W-1:0] snapshot_rule_id_s3;
-  action_t    [ACL_STASH-1:0]                       snapshot_action_s3;
-  logic       [ACL_STASH-1:0][ACL_MASK_INDEX_W-1:0] snapshot_mask_s3;
+  logic         [ACL_STASH-1:0][  ACL_PRIORITY_W-1:0] snapshot_priority_s3;
+  logic         [ACL_STASH-1:0][   ACL_RULE_ID_W-1:0] snapshot_rule_id_s3;
+  action_t      [ACL_STASH-1:0]                       snapshot_action_s3;
+  logic         [ACL_STASH-1:0][ACL_MASK_INDEX_W-1:0] snapshot_mask_s3;
+  entry_flags_t [ACL_STASH-1:0]                       snapshot_flags_s3;
 
-  logic       [ACL_MASKS-1:0]                       mask_hit_s4;
-  logic       [ACL_MASKS-1:0][  ACL_PRIORITY_W-1:0] mask_priority_s4;
-  logic       [ACL_MASKS-1:0][   ACL_RULE_ID_W-1:0] mask_rule_id_s4;
-  action_t    [ACL_MASKS-1:0]                       mask_action_s4;
+  logic         [ACL_MASKS-1:0]                       mask_hit_s4;
+  logic         [ACL_MASKS-1:0][  ACL_PRIORITY_W-1:0] mask_priority_s4;
+  logic         [ACL_MASKS-1:0][   ACL_RULE_ID_W-1:0] mask_rule_id_s4;
+  action_t      [ACL_MASKS-1:0]                       mask_action_s4;
 
   // Every entry keeps a copy of its mask, loaded with the entry. A mask
   // changes only while it holds no rule, so the copy of a live entry never
@@ -68,29 +72,51 @@ module dmt_acl_stash
       end
     end
 
-    // stage 2: compare, in the cycle the memories are read
+    // stage 2: key compare, in the cycle the memories are read
     dmt_em_match #(
         .KEY_W(ACL_KEY_W)
     ) u_match (
-        .entry_flags     (entry_q[i].flags),
+        .entry_flags     (FLAGS_ACTIVE),
         .entry_key       (entry_q[i].key),
         .lookup_key      (lookup_stash_key_s2 & mask_value_q[i]),
-        .lookup_committed(lookup_stash_committed_s2),
-        .entry_match     (match_s2[i])
+        .lookup_committed(1'b1),
+        .entry_match     (key_match_s2[i])
     );
   end
 
   assign acl_upd_stash = entry_q;
   assign acl_upd_stash_mask = mask_index_q;
-  assign stash_lookup_match_s2 = match_s2 & {ACL_STASH{lookup_stash_valid_s2}};
+  assign stash_lookup_match_s2 = key_match_s2 & {ACL_STASH{lookup_stash_valid_s2}};
+
+  // The flags and the flag owner parity of stage 2 are registered with the
+  // key compare and applied in stage 3, so the parity port drives a register
+  // and no compare tree.
+  always_ff @(posedge clk) begin
+    if (lookup_stash_valid_s2) begin
+      committed_s3 <= lookup_stash_committed_s2;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ACL_STASH; i++) begin
+      case (snapshot_flags_s3[i])
+        FLAGS_ACTIVE:         visible_s3[i] = 1'b1;
+        FLAGS_PENDING_ADD:    visible_s3[i] = committed_s3;
+        FLAGS_PENDING_DELETE: visible_s3[i] = !committed_s3;
+        default:              visible_s3[i] = 1'b0;
+      endcase
+    end
+  end
+
+  assign match_s3 = key_match_s3 & visible_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      match_s3 <= '0;
-      match_s4 <= '0;
+      key_match_s3 <= '0;
+      match_s4     <= '0;
     end else begin
-      match_s3 <= stash_lookup_match_s2;
-      match_s4 <= match_s3;
+      key_match_s3 <= stash_lookup_match_s2;
+      match_s4     <= match_s3;
     end
   end
 
@@ -103,6 +129,7 @@ module dmt_acl_stash
         snapshot_rule_id_s3[i]  <= entry_q[i].rule_id;
         snapshot_action_s3[i]   <= entry_q[i].action;
         snapshot_mask_s3[i]     <= mask_index_q[i];
+        snapshot_flags_s3[i]    <= entry_q[i].flags;
       end
     end
   end

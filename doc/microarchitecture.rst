@@ -109,6 +109,37 @@ The stash of each engine is a flop array written by the update engine
 (``em_upd_stash``). Ready is low until the engine has cleared its memories
 after reset, and ``em_init_done`` then rises and stays high.
 
+Update registers
+~~~~~~~~~~~~~~~~
+
+The update engine drives the maintenance ports, stash writes and layout
+fields of the exact-match and ACL engines from registers, so that no decode
+of an update sub-unit reaches a memory pin or a wide enable inside an engine.
+The router of each engine kind holds one request per exact-match bank or ACL
+memory and presents it until the engine takes it. The sub-unit or the walk
+sees its request taken when the register loads, which it can do in the cycle
+in which the held request is taken. A held request therefore reaches its
+memory one or two cycles after the handover, because lookups leave every
+second cycle free, and a later request to the same memory never overtakes it.
+
+The ACL memories of one table share the entry and way enable of a held
+write, so a second write to that table waits until the first has been taken,
+and a walk write to the stash waits for a held memory write. A stash write is
+stored one cycle after its handover. The read data of the operation's ACL
+table is registered in the router before it is compared, which adds one cycle
+to every read of an ACL operation. Inside an ACL engine the stash compares
+the keys in the read issue cycle, registers the result with the flags of its
+entries and the flag owner parity of that cycle, and applies the flags in the
+next cycle, so the parity port drives registers only.
+
+A write of a sweep or rollback lands at most two cycles after the walk hands
+it over. An OPEN is accepted no earlier than two cycles after the last walk
+write is taken, and the flag owner changes at the end of that cycle, so a
+lookup that sees the new flag owner also sees every write of the walk. Within
+an operation the moves of a cuckoo chain are one MOVE cycle apart, which keeps
+their order across the two banks. The node and result requests of the route
+sub-unit reach the route engine without such registers.
+
 Update engine and bundle controller
 -----------------------------------
 
@@ -536,6 +567,9 @@ route allocator bitmaps          ``dmt_buddy_alloc``       30,953  summaries and
                                                                    (registers of the instances, from the last run)
 ACL read data registers          ``dmt_ram_sp``            57,344  output register of the two-cycle read of the
                                                                    ACL memories, a pipeline stage
+ACL update read data             ``dmt_acl_router``        28,672  the 64 ways of the operation's table, registered
+                                                                   between the engine and the compare of the update
+                                                                   unit
 header vector                    ``dmt_sequencer``,        40,448  a 512-bit delay line from the input stage
                                  ``dmt_seq_slot``                  through slots 0 to 4, read whole by the key
                                                                    builder at the start of each slot

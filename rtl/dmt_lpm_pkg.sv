@@ -68,7 +68,10 @@ package dmt_lpm_pkg;
     logic [LPM_LEVEL0_ADDRESS_W-1:0] node;
   } lpm_root_pointer_t;
 
+  // a root as the update unit reads it, ready once the read of the index
+  // now presented has returned
   typedef struct packed {
+    logic              ready;
     lpm_root_pointer_t active;
     lpm_root_pointer_t pending;
     logic              dirty;

@@ -245,12 +245,21 @@ module dmt_lpm_update
       (action_beat_1.goto_table == TABLE_END ||
        action_beat_1.goto_table < TABLE_ID_W'(TABLE_COUNT))));
 
+  // the root index is reset because the engine reads the root it names from
+  // the first cycle on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_index_q <= '0;
+    end else if (state_q == UPDATE_IDLE && upd_lpm_start) begin
+      root_index_q <= {argument.vrf, argument.family};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == UPDATE_IDLE && upd_lpm_start) begin
       delete_q <= !command_add;
       bad_q <= command_bad;
       log_full_q <= upd_lpm_log_full;
-      root_index_q <= {argument.vrf, argument.family};
       length_q <= argument.length;
       prefix_q <= command_prefix;
       action_q <= '{

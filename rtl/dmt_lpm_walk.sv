@@ -98,7 +98,11 @@ module dmt_lpm_walk
             state_q <= WALK_ROOT;
           end
         end
-        WALK_ROOT: state_q <= root_pointer.valid ? WALK_READ : WALK_DONE;
+        WALK_ROOT: begin
+          if (update_walk_root.ready) begin
+            state_q <= root_pointer.valid ? WALK_READ : WALK_DONE;
+          end
+        end
         WALK_READ: state_q <= WALK_READ_WAIT;
         WALK_READ_WAIT: begin
           if (copy_walk_read_done[level_q]) begin

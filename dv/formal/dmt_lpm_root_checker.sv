@@ -21,6 +21,7 @@ module dmt_lpm_root_checker
     input logic                                           flip,
     input logic                                           discard,
     input lpm_root_pointer_t [1:0][ROOTS_USED-1:0]        shadow,
+    input logic                                           root_open,
     input lpm_root_t         [ROOTS_USED-1:0]             root
 );
 
@@ -68,7 +69,8 @@ module dmt_lpm_root_checker
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_generation
     a_views_match_shadow :
-    assert property (@(posedge clk) disable iff (!rst_n) live[parity] |-> views_ok[parity])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        root_open && live[parity] |-> views_ok[parity])
     else fail("a_views_match_shadow");
   end
 
@@ -103,5 +105,6 @@ bind dmt_lpm_root_env dmt_lpm_root_checker #(
     .flip         (flip_q),
     .discard      (discard_q),
     .shadow       (shadow_q),
+    .root_open    (lpm_init_done),
     .root         (root)
 );

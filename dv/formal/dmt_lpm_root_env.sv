@@ -66,6 +66,18 @@ module dmt_lpm_root_env
   logic                                                          old_in_flight;
   logic                                                          pointer_ok;
 
+  // root RAM of the used roots as written through its port, and the read
+  // data it must give
+  lpm_root_pointer_t [ROOTS_USED-1:0][1:0]                       ram_q;
+  logic                                                          ram_read_issued_q;
+  logic                                                          ram_read_seen_q;
+  lpm_root_pointer_t [                       1:0]                ram_read_issued_data_q;
+  lpm_root_pointer_t [                       1:0]                ram_read_expected_q;
+  logic                                                          ram_read_in_range;
+  logic                                                          ram_read_ok;
+  logic                                                          lookup_last_q;
+  logic                                                          write_last_q;
+
   // roots as stored
   lpm_root_t         [            ROOTS_USED-1:0]                root;
   logic              [                       1:0][ROOTS_USED-1:0] view_ok;
@@ -107,8 +119,53 @@ module dmt_lpm_root_env
   assign upd_lpm_node_req_valid = '0;
   assign upd_lpm_node_req = '0;
 
+  // The RAM keeps both pointers of a root, one per lane, and the engine keeps
+  // the dirty bit and the lane of the active pointer.
+  always_ff @(posedge clk) begin
+    if (u_engine.root_ram_request && u_engine.root_ram_write &&
+        u_engine.root_ram_address < lpm_root_index_t'(ROOTS_USED)) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_engine.root_ram_lane_enable[lane]) begin
+          ram_q[ROOT_W'(u_engine.root_ram_address)][lane] <=
+              u_engine.root_ram_write_data[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_read_issued_q <= 1'b0;
+      ram_read_seen_q   <= 1'b0;
+    end else begin
+      ram_read_issued_q <= u_engine.root_ram_request && !u_engine.root_ram_write;
+      ram_read_seen_q   <= ram_read_seen_q || ram_read_issued_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ram_read_issued_data_q <= ram_q[ROOT_W'(u_engine.root_ram_address)];
+    if (ram_read_issued_q) begin
+      ram_read_expected_q <= ram_read_issued_data_q;
+    end
+  end
+
+  assign ram_read_in_range = !(u_engine.root_ram_request && !u_engine.root_ram_write) ||
+      u_engine.root_ram_address < lpm_root_index_t'(ROOTS_USED);
+  assign ram_read_ok = !ram_read_seen_q || u_engine.root_read_data == ram_read_expected_q;
+
+  // a write held for a lookup counts as written
   for (genvar index = 0; index < ROOTS_USED; index++) begin : g_peek
-    assign root[index] = u_engine.root_q[index];
+    logic held;
+
+    assign held = u_engine.root_write_held_q &&
+        u_engine.root_write_index_q == lpm_root_index_t'(index);
+    assign root[index] = '{
+        ready: 1'b1,
+        active: ram_q[index][u_engine.root_lane_q[index]],
+        pending: held ? u_engine.root_write_pointer_q : ram_q[index][!u_engine.root_lane_q[index]],
+        dirty: u_engine.root_dirty_q[index] || held
+    };
   end
 
   // bundle events
@@ -166,8 +223,9 @@ module dmt_lpm_root_env
     end
   end
 
-  // root writes of the open bundle
-  assign write_fire = env_write && phase_q == PHASE_OPEN;
+  // root writes of the open bundle once the table is open, never in two
+  // cycles in a row, as one operation makes at most one
+  assign write_fire = env_write && phase_q == PHASE_OPEN && lpm_init_done && !write_last_q;
   assign upd_lpm_root_write = write_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,8 +238,19 @@ module dmt_lpm_root_env
     end
   end
 
-  // lookups once the node memories are clear, the old generation only while draining
-  assign lookup_valid = env_lookup && lpm_init_done;
+  // lookups once the node memories are clear, at most every second cycle,
+  // the old generation only while draining
+  assign lookup_valid = env_lookup && lpm_init_done && !lookup_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_last_q <= 1'b0;
+      write_last_q  <= 1'b0;
+    end else begin
+      lookup_last_q <= lookup_valid;
+      write_last_q  <= write_fire;
+    end
+  end
   assign lookup_parity = (phase_q == PHASE_DRAIN && env_lookup_old) ? !gen_parity_q : gen_parity_q;
   assign seq_lpm_lookup_valid = lookup_valid;
   assign seq_lpm_gen_parity = lookup_parity;
@@ -222,14 +291,15 @@ module dmt_lpm_root_env
        (!u_engine.walk_s2.read ||
         u_engine.walk_s2.node_base == LPM_NODE_ADDRESS_W'(expect_pointer_q[ROOT_CYCLES].node)));
 
-  // views of the roots under every generation in use
+  // views of the roots under every generation in use, once the clear has
+  // written the RAM
   assign live_old = phase_q == PHASE_OPEN || phase_q == PHASE_DRAIN;
 
   always_comb begin
     views_match_shadow = 1'b1;
     for (int parity = 0; parity < 2; parity++) begin
       for (int index = 0; index < ROOTS_USED; index++) begin
-        view_ok[parity][index] = (1'(parity) != gen_parity_q && !live_old) ||
+        view_ok[parity][index] = !lpm_init_done || (1'(parity) != gen_parity_q && !live_old) ||
             view(root[index], 1'(parity), owner_parity_q) == shadow_q[parity][index];
         views_match_shadow = views_match_shadow && view_ok[parity][index];
       end
@@ -238,6 +308,30 @@ module dmt_lpm_root_env
 
 `ifdef FORMAL
   logic owner_ok;
+  logic init_done_q;
+  logic clear_state_ok;
+
+  // The RAM read data is cut, and is taken to be the pointers of the root
+  // read as they stood in the read cycle. The clear is cut as well, and must
+  // have written every used root before the table opens.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= u_engine.init_done;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      m_init_done_stays : assume (!init_done_q || u_engine.init_done);
+      m_clear_covers_roots :
+      assume (init_done_q || !u_engine.init_done ||
+              u_engine.clear_address >= LPM_NODE_ADDRESS_W'(ROOTS_USED));
+      m_read_data : assume (ram_read_ok);
+    end
+  end
+
   logic pending_clean;
   logic stages_ok;
 
@@ -260,6 +354,16 @@ module dmt_lpm_root_env
     end
   end
 
+  // before the table opens no root is written or dirty, and the clear has
+  // zeroed every used root once it has passed them
+  always_comb begin
+    clear_state_ok = lpm_init_done || (shadow_q == '0 && !u_engine.root_write_held_q &&
+        (u_engine.clear_address < LPM_NODE_ADDRESS_W'(ROOTS_USED) || ram_q == '0));
+    for (int index = 0; index < ROOTS_USED; index++) begin
+      clear_state_ok = clear_state_ok && (lpm_init_done || !root[index].dirty);
+    end
+  end
+
   // the engine's root stages hold the lookups the environment sent
   assign stages_ok = u_engine.lookup_valid_s1 == expect_valid_q[1] &&
       u_engine.walk_valid_s2 == expect_valid_q[2] &&
@@ -274,6 +378,10 @@ module dmt_lpm_root_env
       a_owner_generation : assert (owner_ok);
       a_pending_clean : assert (pending_clean);
       a_stages : assert (stages_ok);
+      a_read_in_range : assert (ram_read_in_range);
+      a_clear_state : assert (clear_state_ok);
+      a_write_held_after_lookup :
+      assert (!u_engine.root_write_held_q || (write_last_q && lookup_last_q));
     end
   end
 
@@ -297,6 +405,13 @@ module dmt_lpm_root_env
       c_open_meets_flip : cover (flip_q && event_fire && bundle_event == EVENT_OPEN && lookup_valid);
       c_write_during_lookup :
       cover (write_fire && expect_valid_q[1] && env_write_root == expect_root_q[1]);
+    end
+  end
+`else
+  // the macro models give the data that the proof takes for granted
+  always @(posedge clk) begin
+    if (rst_n && !ram_read_ok) begin
+      $error("root RAM read data differs from the pointers written");
     end
   end
 `endif

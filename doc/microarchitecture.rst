@@ -236,22 +236,30 @@ form one array at child base, in the order of their external bits, and its
 results one array at result base, in the order of their internal bits. Level
 7 stores no external bitmap and no child base (525 bits). Each of the 512
 roots (index VRF x 2 + family) holds an active and a pending level 0 pointer
-with valid bits and a dirty bit, in flops.
+with valid bits and a dirty bit. Both pointers of a root are kept in one word
+of the root RAM (512 words of two 11-bit lanes, behind ``dmt_ram_sp``). The
+dirty bit and the lane of the active pointer are kept in flops, so a flip
+swaps the lanes of every dirty root and a discard drops every dirty bit in
+one cycle. A root write stores the pending pointer in the other lane.
 
 Lookup timing
 ~~~~~~~~~~~~~
 
-With the key in stage s0, the root index and address are registered in s0,
-the root is read and the pointer chosen in s1, and level l issues its node
+With the key in stage s0, the root RAM is read and the root index and
+address are registered in s0. The lane is chosen in s1 from the dirty bit,
+the active lane and the flag owner parity, and the pointer is taken from the
+RAM output in s2, where level 0 issues its read. Level l issues its node
 read in s2 + 3l. Its node arrives in s4 + 3l, where the child bit, the
 longest matching length and both ranks are found. A rank is handed on as
 popcounts of 64-bit chunks, and the next level adds them to the child base in
 its issue cycle, together with the result index of the previous level's
 match. The result read is issued in s26 and hit and action leave in s28. A
 packet reads a level only while its walk goes on, and an IPv4 walk ends after
-level 3. The engine clears the node memories after reset (2,048 cycles) and
-then raises ``lpm_init_done``. The result memory is not cleared, because a
-lookup reads only results that a written node points to.
+level 3. The engine clears the node memories after reset (2,048 cycles),
+writes zero pointers into both lanes of every root in the same cycles, and
+then raises ``lpm_init_done``. A lookup during the clear misses. The result
+memory is not cleared, because a lookup reads only results that a written
+node points to.
 
 Maintenance and root ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -276,12 +284,22 @@ upd_lpm_result_req              in     write, address, ``action_t``
 lpm_upd_result_rsp_valid        out    read data valid
 lpm_upd_result_rsp              out    result read
 upd_lpm_root_index              in     root read and written
-lpm_upd_root                    out    that root (``lpm_root_t``), one cycle later
+lpm_upd_root                    out    that root (``lpm_root_t``), valid while its ready bit is set
 upd_lpm_root_write              in     set its pending pointer and dirty bit
 upd_lpm_root_pending            in     the pending pointer written
 upd_lpm_root_flip               in     every dirty root: active := pending, clean
 upd_lpm_root_discard            in     every root: clean
 ==============================  =====  ===================================================
+
+The root RAM has one port. The lookup owns its key stage cycle, and the
+engine reads the root named by ``upd_lpm_root_index`` in the free cycles.
+Its ready bit is set once a read of that index has returned and no root
+write has been given since. That is at least three cycles after the index
+changes, and at once when neither the index nor the root changed. The walk
+waits for it in its root step. A root write that meets a lookup is held and
+lands in the next cycle, which no lookup can use because lookups come at
+most every second cycle. A flip or a discard in the landing cycle applies to
+the held write as well.
 
 Route operations
 ~~~~~~~~~~~~~~~~
@@ -548,17 +566,37 @@ other RAM read data registers    ``dmt_ram_sp``            13,280  output regist
                                                                    the route levels and the bundle log
 route copy buffers               ``dmt_lpm_cow``           12,138  eight buffers of two nodes, each under
                                                                    4,096 bits
-route roots                      ``dmt_lpm_engine``        11,776  a table, see below
 ACL masked keys                  ``dmt_acl_memory``        10,100  a pipeline stage of the lookup
 cuckoo path                      ``dmt_em_cuckoo_path``     6,976  16 entries, read at two indexes in one cycle
 route update nodes               ``dmt_lpm_update``         6,325  one node of each level of the current path
 ===============================  ========================  ======  ==============================================
 
-The route roots (512 roots of 23 bits) and the route private marks are the
-tables of more than 4,096 bits left in flops. The private marks are cleared
-as a whole at the end of every walk, which a RAM cannot do in one cycle. The
-roots belong behind ``dmt_ram_sp``, with both pointers of
-a root in one word and the dirty bits and the choice of active pointer in
-flops, so that a flip or a discard of every root still takes one cycle. That
-needs the root read of the route update unit (``upd_lpm_root_index`` to
-``lpm_upd_root``) to take the two cycles of a RAM read instead of one.
+The route private marks are the only table of more than 4,096 bits left in
+flops. They are one bit per block base of each route memory (1,024 for level
+0, 2,048 for each of levels 1 to 7 and 16,384 for the result memory), and
+only the result memory's marks exceed 4,096 bits in one table. The flip or
+discard that ends a walk clears them all at once, and the next operation
+may query them when the release ends, at most 24 cycles later. A RAM
+cleared one row per cycle after the walk would need 256 cycles for the
+result memory's marks (256 rows of 64 bits), so this form is not used.
+
+The marks can move into a RAM if they are cleared during the walk instead of
+after it. Every mark is set at the base of an array block that an operation
+kept, and that block is the allocated block of the operation's route record
+in the same memory. The sweep and the rollback hand each record to all nine
+memories, at most one record every second cycle, so each ``dmt_lpm_space``
+can clear the mark at the record's allocated base with one RAM write per
+record, and every mark of the bundle is clear when the walk ends. No
+operation runs during a walk, so a single port serves the sets, the clears
+and the queries. The result memory's marks would be a 256 x 64 RAM with one
+lane per bit, and the other memories' marks stay in flops, each under 4,096
+bits. The plan's query (``update_space_query_base`` to
+``space_update_private``) would then take the two cycles of a RAM read
+instead of one, which adds one cycle to every operation's plan step, and the
+RAM needs a clear after reset (256 cycles), which fits in the node clear.
+
+The route roots are held behind ``dmt_ram_sp`` in four 256 x 32 macros, with
+1,024 flops for the dirty bits and active lanes in place of 11,776. The unit
+synthesis of ``dmt_lpm_engine`` gives 63,806 cells, 9,475 registers and 268
+macros. Its worst slack before repair is on the result memory's address path
+(-282 ps), and the root paths keep at least 170 ps.

@@ -147,9 +147,15 @@ rollback, as the bundle controller registers them, so a next open can meet
 them in the same cycle. The property is checked at the first level's read:
 the walk starts from the pending pointer of a dirty root when the packet's
 generation owns the flags, and from the active pointer otherwise, and that
-pointer equals the one its generation's shadow names. The other 510 roots
-keep their state but are never written or read. The node clear (2,048
-cycles) is cut, and the levels and the result memory lie outside the
+pointer equals the one its generation's shadow names. Lookups and root
+writes come at most every second cycle, as the sequencer and the update unit
+send them. The harness keeps its own copy of the used roots' RAM words from
+the writes at the RAM port. The RAM's read data is cut and taken from that
+copy as it stood in the read cycle, and every read must address a used root,
+so the cut can hide only a fault of the macro timing, which the simulation
+twin covers with the macro models. The other 510 roots are never read. The
+node clear (2,048 cycles) is cut and may end only once it has passed the used
+roots, and the levels, the result memory and the RAM macros lie outside the
 property.
 
 Miss-policy select
@@ -187,9 +193,9 @@ folder. Its proof's fault task must then fail.
    acl_owner_at_compare           dmt_acl_engine    the memories compare with the flag owner of the      a_compare_matches_generation 8
                                                     compare cycle and the parity of the next lookup
    acl_stash_always_committed     dmt_acl_engine    the stash treats every packet as the flag owner      a_compare_matches_generation 7
-   root_pending_any_generation    dmt_lpm_engine    a dirty root gives its pending pointer to every      a_pointer_of_generation      4
+   root_pending_any_generation    dmt_lpm_engine    a dirty root gives its pending pointer to every      a_pointer_of_generation      6
                                                     generation
-   root_flip_drops_pending        dmt_lpm_engine    the flip clears the dirty bit and keeps the active   a_views_match_shadow         6
+   root_flip_drops_pending        dmt_lpm_engine    the flip clears the dirty bit and keeps the active   a_views_match_shadow         7
                                                     pointer
    policy_pending_any_generation  dmt_seq_slot      a dirty policy gives its pending copy to every       a_policy_of_generation       5
                                                     generation

@@ -403,6 +403,7 @@ module dmt_lpm_root_env
       cover (discard_q && expect_valid_q[1] && root[expect_root_q[1]].dirty &&
              root[expect_root_q[1]].pending != root[expect_root_q[1]].active);
       c_open_meets_flip : cover (flip_q && event_fire && bundle_event == EVENT_OPEN && lookup_valid);
+      c_write_held_for_lookup : cover (u_engine.root_write_held_q && expect_valid_q[1]);
       c_write_during_lookup :
       cover (write_fire && expect_valid_q[1] && env_write_root == expect_root_q[1]);
     end

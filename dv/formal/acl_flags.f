@@ -10,6 +10,7 @@ rtl/dmt_acl_engine.sv
 rtl/checkers/dmt_acl_checker.sv
 -f dv/models.f
 dv/formal/dmt_formal_pkg.sv
+dv/formal/dmt_formal_tb_pkg.sv
 dv/formal/dmt_acl_flag_env.sv
 dv/formal/dmt_acl_flag_checker.sv
 dv/formal/dmt_acl_flag_tb.sv

@@ -17,12 +17,12 @@ cover: smtbmc yices
 fault: abc bmc3
 
 [script]
-prove: read_slang -D FORMAL -D FORMAL_INDUCTION --top dmt_bundle_gen_formal dmt_pkg.sv dmt_ram_sp.sv dmt_bundle_log.sv dmt_bundle_walk.sv dmt_bundle_ctrl.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv dmt_bundle_gen_env.sv dmt_bundle_gen_formal.sv
-~prove: read_slang -D FORMAL --top dmt_bundle_gen_formal dmt_pkg.sv dmt_ram_sp.sv dmt_bundle_log.sv dmt_bundle_walk.sv dmt_bundle_ctrl.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv dmt_bundle_gen_env.sv dmt_bundle_gen_formal.sv
+prove: read_slang -D FORMAL -D FORMAL_INDUCTION --top dmt_bundle_gen_formal dmt_pkg.sv dmt_ram_sp.sv dmt_bundle_log.sv dmt_bundle_walk.sv dmt_bundle_ctrl.sv dmt_bundle_driver.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv dmt_bundle_gen_env.sv dmt_bundle_gen_formal.sv
+~prove: read_slang -D FORMAL --top dmt_bundle_gen_formal dmt_pkg.sv dmt_ram_sp.sv dmt_bundle_log.sv dmt_bundle_walk.sv dmt_bundle_ctrl.sv dmt_bundle_driver.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv dmt_bundle_gen_env.sv dmt_bundle_gen_formal.sv
 prep -top dmt_bundle_gen_formal
 # the log records and cancel bits become free values: the properties are
 # about timing only, and 1,024 records are too many to keep
-cutpoint w:u_env.u_ctrl.u_log.ram_read_data w:u_env.u_ctrl.u_log.log_walk_cancel
+cutpoint w:u_env.u_driver.u_ctrl.u_log.ram_read_data w:u_env.u_driver.u_ctrl.u_log.log_walk_cancel
 opt_clean
 async2sync
 memory_map
@@ -39,6 +39,7 @@ rtl/dmt_ram_sp.sv
 rtl/dmt_bundle_log.sv
 rtl/dmt_bundle_walk.sv
 rtl/dmt_bundle_ctrl.sv
+dv/formal/dmt_bundle_driver.sv
 dv/models/fakeram7_128x64.sv
 dv/models/fakeram7_2048x39.sv
 dv/models/fakeram7_256x256.sv

@@ -2,6 +2,7 @@ module dmt_acl_flag_tb;
 
   import dmt_pkg::*;
   import dmt_formal_pkg::*;
+  import dmt_formal_tb_pkg::*;
 
   localparam int unsigned MASKS_USED = 3;
   localparam int unsigned WAYS_USED = 4;
@@ -12,6 +13,13 @@ module dmt_acl_flag_tb;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned CYCLES_DEFAULT = 100000;
   localparam int unsigned RESET_CYCLES = 3;
+  localparam event_odds_t EVENT_ODDS = '{
+      none: 80,
+      open: 4,
+      commit: 3,
+      abort: 1,
+      drain_end: 6
+  };
 
   // least count of each event for the run to mean anything
   localparam int unsigned LOOKUPS_MIN = 10000;
@@ -32,7 +40,6 @@ module dmt_acl_flag_tb;
   logic                        env_lookup_old;
 
   string                       test_name;
-  int unsigned                 seed;
   int unsigned                 cycles;
   int unsigned                 lookups;
   int unsigned                 hits;
@@ -112,13 +119,7 @@ module dmt_acl_flag_tb;
     env_rule_id  = PRIORITY_BITS'($urandom);
     env_value    = VALUE_W'($urandom);
 
-    roll         = $urandom_range(99);
-    if (roll < 80) env_event = EVENT_NONE;
-    else if (roll < 84) env_event = EVENT_OPEN;
-    else if (roll < 87) env_event = EVENT_COMMIT;
-    else if (roll < 88) env_event = EVENT_ABORT;
-    else if (roll < 94) env_event = EVENT_DRAIN_END;
-    else env_event = EVENT_WALK_END;
+    env_event = draw_event(EVENT_ODDS);
 
     env_lookup     = $urandom_range(99) < 70;
     env_lookup_old = 1'($urandom_range(1));
@@ -169,16 +170,7 @@ module dmt_acl_flag_tb;
   end
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "acl_flags";
-    end
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = CYCLES_DEFAULT;
-    end
-    $display("TEST STARTED %s", test_name);
+    test_name = test_start("acl_flags", CYCLES_DEFAULT, cycles);
 
     // reset falls after time zero so that a random start state sees its edge
     rst_n = 1'b1;
@@ -211,13 +203,7 @@ module dmt_acl_flag_tb;
     enough = lookups >= LOOKUPS_MIN && hits >= HITS_MIN && commits >= BUNDLE_EVENTS_MIN &&
         aborts >= CASE_MIN && old_lookups >= CASE_MIN && mixed_lookups >= CASE_MIN && old_delete_lookups >= CASE_MIN &&
         stash_writes >= CASE_MIN && walk_beside_lookup >= CASE_MIN;
-    if (failures == 0 && enough) begin
-      $display("TEST PASSED %s", test_name);
-    end else if (failures != 0) begin
-      $display("TEST FAILED %s %0d assertion failures", test_name, failures);
-    end else begin
-      $display("TEST FAILED %s too few events to judge", test_name);
-    end
+    test_verdict(test_name, failures, enough);
     $finish;
   end
 

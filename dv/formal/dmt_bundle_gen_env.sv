@@ -21,25 +21,27 @@ module dmt_bundle_gen_env
   localparam int unsigned SINCE_W = 8;
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
 
-  // controller
+  // update engine and controller
+  logic                              engine_busy;
+  logic                              commit_owed_q;
+  bundle_request_e                   request_q;
+  logic                              request_issue;
+  logic                              request_accept;
+  logic                              open_accept;
   logic                              cmdrx_bundle_commit_accept;
   logic                              upd_bundle_req_valid;
-  logic                              bundle_upd_req_ready;
   bundle_request_e                   upd_bundle_req;
+  logic                              upd_bundle_log_append;
+  log_record_t                       upd_bundle_log_record;
+  logic                              upd_bundle_cancel;
+  logic                              upd_bundle_policy_write;
+  logic                              upd_bundle_walk_ready;
   logic                              bundle_upd_req_done;
   bundle_state_e                     bundle_upd_state;
   logic                              bundle_upd_committed;
   generation_t                       bundle_upd_generation;
   logic            [LOG_COUNT_W-1:0] bundle_upd_log_count;
-  logic                              upd_bundle_log_append;
-  log_record_t                       upd_bundle_log_record;
-  logic                              upd_bundle_cancel;
-  logic            [LOG_INDEX_W-1:0] upd_bundle_cancel_index;
-  logic                              upd_bundle_policy_write;
-  table_id_t                         upd_bundle_policy_table;
-  miss_policy_t                      upd_bundle_policy;
   logic                              bundle_upd_walk_valid;
-  logic                              upd_bundle_walk_ready;
   walk_write_t                       bundle_upd_walk_write;
   logic                              bundle_walk_is_rollback;
   generation_t                       bundle_seq_generation;
@@ -56,21 +58,8 @@ module dmt_bundle_gen_env
   logic                              bundle_csr_abort;
   logic                              bundle_csr_fail;
 
-  // abstract update engine: one bundle request at a time, held until taken
-  logic                              request_valid_q;
-  bundle_request_e                   request_q;
-  logic                              request_wait_q;
-  logic                              commit_owed_q;
-  logic                              engine_busy;
-  logic                              request_legal;
-  logic                              request_issue;
-  logic                              request_accept;
-  logic                              bundle_open;
-  logic                              engine_table_step;
-
   // history for the properties
   logic                              commit_in_open;
-  logic                              open_accept;
   logic            [   COMMIT_LAG:1] commit_history_q;
   generation_t                       generation_previous_q;
   logic                              owner_previous_q;
@@ -79,27 +68,46 @@ module dmt_bundle_gen_env
   logic            [    SINCE_W-1:0] since_commit;
   logic                              generation_changed;
 
-  dmt_bundle_ctrl u_ctrl (
+  always_comb begin
+    upd_bundle_log_record = '0;
+    upd_bundle_log_record.kind = env_record_kind;
+    upd_bundle_log_record.is_delete = env_record_delete;
+  end
+
+  assign upd_bundle_walk_ready = env_walk_ready;
+
+  dmt_bundle_driver u_driver (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .env_request               (env_request),
+      .env_request_kind          (env_request_kind),
+      .env_commit                (env_commit),
+      .env_append                (env_append),
+      .env_record                (upd_bundle_log_record),
+      .env_cancel                (env_cancel),
+      .env_cancel_index          (env_cancel_index),
+      .env_policy_write          (env_policy_write),
+      .env_policy_table          ('0),
+      .env_policy                ('0),
+      .env_walk_ready            (env_walk_ready),
+      .engine_busy               (engine_busy),
+      .commit_owed_q             (commit_owed_q),
+      .request_q                 (request_q),
+      .request_issue             (request_issue),
+      .request_accept            (request_accept),
+      .open_accept               (open_accept),
       .cmdrx_bundle_commit_accept(cmdrx_bundle_commit_accept),
       .upd_bundle_req_valid      (upd_bundle_req_valid),
-      .bundle_upd_req_ready      (bundle_upd_req_ready),
       .upd_bundle_req            (upd_bundle_req),
+      .upd_bundle_log_append     (upd_bundle_log_append),
+      .upd_bundle_cancel         (upd_bundle_cancel),
+      .upd_bundle_policy_write   (upd_bundle_policy_write),
       .bundle_upd_req_done       (bundle_upd_req_done),
       .bundle_upd_state          (bundle_upd_state),
       .bundle_upd_committed      (bundle_upd_committed),
       .bundle_upd_generation     (bundle_upd_generation),
       .bundle_upd_log_count      (bundle_upd_log_count),
-      .upd_bundle_log_append     (upd_bundle_log_append),
-      .upd_bundle_log_record     (upd_bundle_log_record),
-      .upd_bundle_cancel         (upd_bundle_cancel),
-      .upd_bundle_cancel_index   (upd_bundle_cancel_index),
-      .upd_bundle_policy_write   (upd_bundle_policy_write),
-      .upd_bundle_policy_table   (upd_bundle_policy_table),
-      .upd_bundle_policy         (upd_bundle_policy),
       .bundle_upd_walk_valid     (bundle_upd_walk_valid),
-      .upd_bundle_walk_ready     (upd_bundle_walk_ready),
       .bundle_upd_walk_write     (bundle_upd_walk_write),
       .bundle_walk_is_rollback   (bundle_walk_is_rollback),
       .bundle_seq_generation     (bundle_seq_generation),
@@ -117,88 +125,8 @@ module dmt_bundle_gen_env
       .bundle_csr_fail           (bundle_csr_fail)
   );
 
-  // requests as the update engine sends them, judged from the state it sees
-  assign engine_busy = request_valid_q || request_wait_q;
-  assign bundle_open = bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED;
-
-  always_comb begin
-    case (env_request_kind)
-      BUNDLE_REQ_OPEN:  request_legal = !commit_owed_q && bundle_upd_state == BUNDLE_IDLE;
-      BUNDLE_REQ_CLOSE: request_legal = commit_owed_q && bundle_open;
-      BUNDLE_REQ_ABORT: request_legal = !commit_owed_q && bundle_open;
-      default:          request_legal = !commit_owed_q && bundle_upd_state == BUNDLE_OPEN;
-    endcase
-  end
-
-  assign request_issue = env_request && !engine_busy && request_legal && !cmdrx_bundle_commit_accept;
-  assign request_accept = upd_bundle_req_valid && bundle_upd_req_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_valid_q <= 1'b0;
-      request_wait_q  <= 1'b0;
-    end else begin
-      if (request_issue) begin
-        request_valid_q <= 1'b1;
-      end else if (request_accept) begin
-        request_valid_q <= 1'b0;
-      end
-      if (request_accept && !bundle_upd_req_done) begin
-        request_wait_q <= 1'b1;
-      end else if (bundle_upd_req_done) begin
-        request_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_q <= BUNDLE_REQ_OPEN;
-    end else if (request_issue) begin
-      request_q <= env_request_kind;
-    end
-  end
-
-  assign upd_bundle_req_valid = request_valid_q;
-  assign upd_bundle_req = request_q;
-
-  // A commit is taken only with the command path empty. It leaves a CLOSE
-  // owed when a bundle is open, and a BAD_STATE completion otherwise.
-  assign cmdrx_bundle_commit_accept = env_commit && !engine_busy && !commit_owed_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_owed_q <= 1'b0;
-    end else if (cmdrx_bundle_commit_accept) begin
-      commit_owed_q <= bundle_open;
-    end else if (request_issue && env_request_kind == BUNDLE_REQ_CLOSE) begin
-      commit_owed_q <= 1'b0;
-    end
-  end
-
-  // table operations of the open bundle, never beside a bundle request or a commit
-  assign engine_table_step = !engine_busy && !commit_owed_q && !cmdrx_bundle_commit_accept &&
-      !request_issue && bundle_upd_state == BUNDLE_OPEN;
-
-  always_comb begin
-    upd_bundle_log_record = '0;
-    upd_bundle_log_record.kind = env_record_kind;
-    upd_bundle_log_record.is_delete = env_record_delete;
-  end
-
-  assign upd_bundle_log_append = env_append && engine_table_step &&
-      bundle_upd_log_count < LOG_COUNT_W'(LOG_DEPTH);
-  assign upd_bundle_cancel = env_cancel && engine_table_step &&
-      LOG_COUNT_W'(env_cancel_index) < bundle_upd_log_count;
-  assign upd_bundle_cancel_index = env_cancel_index;
-  assign upd_bundle_policy_write = env_policy_write && engine_table_step;
-  assign upd_bundle_policy_table = '0;
-  assign upd_bundle_policy = '0;
-  assign upd_bundle_walk_ready = env_walk_ready;
-
   // history
   assign commit_in_open = cmdrx_bundle_commit_accept && bundle_csr_state == BUNDLE_OPEN;
-  assign open_accept = request_accept && upd_bundle_req == BUNDLE_REQ_OPEN;
   assign generation_changed = bundle_seq_generation != generation_previous_q;
   assign since_commit = generation_changed ? '0 : since_commit_q;
 
@@ -281,19 +209,19 @@ module dmt_bundle_gen_env
   logic walk_owned;
   logic close_follows_commit;
 
-  assign history_matches = commit_history_q[COMMIT_LAG-1:1] == u_ctrl.commit_stage_q;
-  assign drain_in_step = u_ctrl.state_q != BUNDLE_DRAIN ||
-      32'(since_commit) + 32'(u_ctrl.drain_count_q) == DRAIN_CYCLES - 1;
-  assign sweep_late = u_ctrl.state_q != BUNDLE_SWEEP || since_commit >= SINCE_W'(DRAIN_CYCLES);
-  assign walk_owned = (u_ctrl.u_walk.busy_q ||
-      !(u_ctrl.u_walk.issue_q || u_ctrl.u_walk.read_valid_q || u_ctrl.u_walk.record_valid_q ||
-        u_ctrl.u_walk.skid_valid_q != '0)) &&
-      (!u_ctrl.u_walk.busy_q ||
-       (u_ctrl.u_walk.rollback_q ?
-        (u_ctrl.state_q == BUNDLE_ROLLBACK || u_ctrl.state_q == BUNDLE_FAILED) :
-        u_ctrl.state_q == BUNDLE_SWEEP)) &&
-      (u_ctrl.state_q != BUNDLE_SWEEP || u_ctrl.u_walk.busy_q);
-  assign close_follows_commit = u_ctrl.commit_stage_q == '0 || commit_owed_q ||
+  assign history_matches = commit_history_q[COMMIT_LAG-1:1] == u_driver.u_ctrl.commit_stage_q;
+  assign drain_in_step = u_driver.u_ctrl.state_q != BUNDLE_DRAIN ||
+      32'(since_commit) + 32'(u_driver.u_ctrl.drain_count_q) == DRAIN_CYCLES - 1;
+  assign sweep_late = u_driver.u_ctrl.state_q != BUNDLE_SWEEP || since_commit >= SINCE_W'(DRAIN_CYCLES);
+  assign walk_owned = (u_driver.u_ctrl.u_walk.busy_q ||
+      !(u_driver.u_ctrl.u_walk.issue_q || u_driver.u_ctrl.u_walk.read_valid_q || u_driver.u_ctrl.u_walk.record_valid_q ||
+        u_driver.u_ctrl.u_walk.skid_valid_q != '0)) &&
+      (!u_driver.u_ctrl.u_walk.busy_q ||
+       (u_driver.u_ctrl.u_walk.rollback_q ?
+        (u_driver.u_ctrl.state_q == BUNDLE_ROLLBACK || u_driver.u_ctrl.state_q == BUNDLE_FAILED) :
+        u_driver.u_ctrl.state_q == BUNDLE_SWEEP)) &&
+      (u_driver.u_ctrl.state_q != BUNDLE_SWEEP || u_driver.u_ctrl.u_walk.busy_q);
+  assign close_follows_commit = u_driver.u_ctrl.commit_stage_q == '0 || commit_owed_q ||
       (engine_busy && request_q == BUNDLE_REQ_CLOSE);
 
   always_comb begin

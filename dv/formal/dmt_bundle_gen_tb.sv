@@ -1,6 +1,7 @@
 module dmt_bundle_gen_tb;
 
   import dmt_pkg::*;
+  import dmt_formal_tb_pkg::*;
 
   localparam int unsigned CYCLES_DEFAULT = 400000;
   localparam int unsigned RESET_CYCLES = 3;
@@ -21,7 +22,6 @@ module dmt_bundle_gen_tb;
   logic                              env_walk_ready;
 
   string                             test_name;
-  int unsigned                       seed;
   int unsigned                       cycles;
   int unsigned                       opens;
   int unsigned                       commits;
@@ -91,16 +91,7 @@ module dmt_bundle_gen_tb;
   end
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "bundle_gen";
-    end
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = CYCLES_DEFAULT;
-    end
-    $display("TEST STARTED %s", test_name);
+    test_name = test_start("bundle_gen", CYCLES_DEFAULT, cycles);
 
     bundle_length = 10;
     // reset falls after time zero so that a random start state sees its edge
@@ -126,14 +117,9 @@ module dmt_bundle_gen_tb;
     $display("opens %0d commits %0d fails %0d aborts %0d sweep writes %0d rollback writes %0d",
              opens, commits, fails, aborts, sweep_writes, rollback_writes);
     $display("assertion failures %0d", failures);
-    if (failures != 0) begin
-      $display("TEST FAILED %s %0d assertion failures", test_name, failures);
-    end else if (commits < COMMITS_MIN || fails < CASE_MIN || aborts < CASE_MIN ||
-                 sweep_writes < COMMITS_MIN || rollback_writes < CASE_MIN) begin
-      $display("TEST FAILED %s too few events to judge", test_name);
-    end else begin
-      $display("TEST PASSED %s", test_name);
-    end
+    test_verdict(test_name, failures,
+                 commits >= COMMITS_MIN && fails >= CASE_MIN && aborts >= CASE_MIN &&
+                 sweep_writes >= COMMITS_MIN && rollback_writes >= CASE_MIN);
     $finish;
   end
 

@@ -2,6 +2,7 @@ module dmt_em_flag_tb;
 
   import dmt_pkg::*;
   import dmt_formal_pkg::*;
+  import dmt_formal_tb_pkg::*;
 
   localparam int unsigned KEY_W = 2;
   localparam int unsigned BUCKET_W = 1;
@@ -10,6 +11,7 @@ module dmt_em_flag_tb;
   localparam int unsigned SLOT_W = BUCKET_W + 4;
   localparam int unsigned CYCLES_DEFAULT = 200000;
   localparam int unsigned RESET_CYCLES = 3;
+  localparam event_odds_t EVENT_ODDS = '{none: 80, open: 4, commit: 3, abort: 1, drain_end: 6};
 
   // least count of each event for the run to mean anything
   localparam int unsigned LOOKUPS_MIN = 20000;
@@ -30,7 +32,6 @@ module dmt_em_flag_tb;
   logic                      env_lookup_old;
 
   string                     test_name;
-  int unsigned               seed;
   int unsigned               cycles;
   int unsigned               lookups;
   int unsigned               hits;
@@ -109,19 +110,13 @@ module dmt_em_flag_tb;
     else if (roll < 90) op = WRITER_WALK;
     else if (roll < 95) op = WRITER_READ;
     else op = WRITER_NONE;
-    env_op     = op;
-    env_slot   = pick_slot(op == WRITER_MOVE ? WRITER_ADD : op);
-    env_source = pick_slot(WRITER_MOVE);
-    env_key    = KEY_W'($urandom);
-    env_value  = VALUE_W'($urandom);
+    env_op         = op;
+    env_slot       = pick_slot(op == WRITER_MOVE ? WRITER_ADD : op);
+    env_source     = pick_slot(WRITER_MOVE);
+    env_key        = KEY_W'($urandom);
+    env_value      = VALUE_W'($urandom);
 
-    roll       = $urandom_range(99);
-    if (roll < 80) env_event = EVENT_NONE;
-    else if (roll < 84) env_event = EVENT_OPEN;
-    else if (roll < 87) env_event = EVENT_COMMIT;
-    else if (roll < 88) env_event = EVENT_ABORT;
-    else if (roll < 94) env_event = EVENT_DRAIN_END;
-    else env_event = EVENT_WALK_END;
+    env_event      = draw_event(EVENT_ODDS);
 
     env_lookup     = $urandom_range(99) < 70;
     env_lookup_key = KEY_W'($urandom);
@@ -164,16 +159,7 @@ module dmt_em_flag_tb;
   end
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "em_flags";
-    end
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = CYCLES_DEFAULT;
-    end
-    $display("TEST STARTED %s", test_name);
+    test_name = test_start("em_flags", CYCLES_DEFAULT, cycles);
 
     // reset falls after time zero so that a random start state sees its edge
     rst_n = 1'b1;
@@ -207,13 +193,7 @@ module dmt_em_flag_tb;
         aborts >= CASE_MIN && old_lookups >= CASE_MIN && pending_hits >= CASE_MIN &&
         move_lookups >= CASE_MIN && moves >= CASE_MIN && stash_writes >= CASE_MIN &&
         reads >= CASE_MIN && walk_writes >= BUNDLE_EVENTS_MIN;
-    if (failures == 0 && enough) begin
-      $display("TEST PASSED %s", test_name);
-    end else if (failures != 0) begin
-      $display("TEST FAILED %s %0d assertion failures", test_name, failures);
-    end else begin
-      $display("TEST FAILED %s too few events to judge", test_name);
-    end
+    test_verdict(test_name, failures, enough);
     $finish;
   end
 

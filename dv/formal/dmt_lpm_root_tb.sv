@@ -3,11 +3,19 @@ module dmt_lpm_root_tb;
   import dmt_pkg::*;
   import dmt_lpm_pkg::*;
   import dmt_formal_pkg::*;
+  import dmt_formal_tb_pkg::*;
 
   localparam int unsigned ROOTS_USED = 8;
   localparam int unsigned ROOT_W = $clog2(ROOTS_USED);
   localparam int unsigned CYCLES_DEFAULT = 100000;
   localparam int unsigned RESET_CYCLES = 3;
+  localparam event_odds_t EVENT_ODDS = '{
+      none: 75,
+      open: 7,
+      commit: 4,
+      abort: 2,
+      drain_end: 6
+  };
 
   // least count of each event for the run to mean anything
   localparam int unsigned LOOKUPS_MIN = 20000;
@@ -25,7 +33,6 @@ module dmt_lpm_root_tb;
   logic                           env_lookup_old;
 
   string                          test_name;
-  int unsigned                    seed;
   int unsigned                    cycles;
   int unsigned                    lookups;
   int unsigned                    pending_lookups;
@@ -59,14 +66,7 @@ module dmt_lpm_root_tb;
   end
 
   task automatic draw();
-    int unsigned roll;
-    roll = $urandom_range(99);
-    if (roll < 75) env_event = EVENT_NONE;
-    else if (roll < 82) env_event = EVENT_OPEN;
-    else if (roll < 86) env_event = EVENT_COMMIT;
-    else if (roll < 88) env_event = EVENT_ABORT;
-    else if (roll < 94) env_event = EVENT_DRAIN_END;
-    else env_event = EVENT_WALK_END;
+    env_event         = draw_event(EVENT_ODDS);
     env_write         = $urandom_range(99) < 30;
     env_write_root    = ROOT_W'($urandom);
     env_write_pointer = lpm_root_pointer_t'($urandom);
@@ -103,16 +103,7 @@ module dmt_lpm_root_tb;
   end
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "lpm_roots";
-    end
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = CYCLES_DEFAULT;
-    end
-    $display("TEST STARTED %s", test_name);
+    test_name = test_start("lpm_roots", CYCLES_DEFAULT, cycles);
 
     // reset falls after time zero so that a random start state sees its edge
     rst_n = 1'b1;
@@ -143,13 +134,7 @@ module dmt_lpm_root_tb;
     enough = lookups >= LOOKUPS_MIN && commits >= BUNDLE_EVENTS_MIN && aborts >= CASE_MIN &&
         old_lookups >= CASE_MIN && pending_lookups >= CASE_MIN && flip_lookups >= CASE_MIN &&
         discard_lookups >= CASE_MIN;
-    if (failures == 0 && enough) begin
-      $display("TEST PASSED %s", test_name);
-    end else if (failures != 0) begin
-      $display("TEST FAILED %s %0d assertion failures", test_name, failures);
-    end else begin
-      $display("TEST FAILED %s too few events to judge", test_name);
-    end
+    test_verdict(test_name, failures, enough);
     $finish;
   end
 

@@ -92,6 +92,6 @@ bind dmt_policy_env dmt_policy_checker #(
     .policy_active (bundle_seq_policy_active),
     .policy_pending(bundle_seq_policy_pending),
     .policy_dirty  (bundle_seq_policy_dirty),
-    .sweep_end     (u_ctrl.sweep_end),
-    .rollback_end  (u_ctrl.rollback_end)
+    .sweep_end     (u_driver.u_ctrl.sweep_end),
+    .rollback_end  (u_driver.u_ctrl.rollback_end)
 );

@@ -42,19 +42,26 @@ module dmt_policy_env
     return (dirty && parity == owner) ? pending : active;
   endfunction
 
-  // controller
+  // update engine and controller
+  logic                                                 engine_busy;
+  logic                                                 commit_owed_q;
+  bundle_request_e                                      request_q;
+  logic                                                 request_issue;
+  logic                                                 request_accept;
+  logic                                                 open_accept;
   logic                                                 cmdrx_bundle_commit_accept;
   logic                                                 upd_bundle_req_valid;
-  logic                                                 bundle_upd_req_ready;
   bundle_request_e                                      upd_bundle_req;
+  logic                                                 upd_bundle_log_append;
+  log_record_t                                          upd_bundle_log_record;
+  logic                                                 upd_bundle_cancel;
+  logic                                                 upd_bundle_policy_write;
+  logic                                                 policy_fire;
   logic                                                 bundle_upd_req_done;
   bundle_state_e                                        bundle_upd_state;
   logic                                                 bundle_upd_committed;
   generation_t                                          bundle_upd_generation;
   logic            [   LOG_COUNT_W-1:0]                 bundle_upd_log_count;
-  logic                                                 upd_bundle_log_append;
-  log_record_t                                          upd_bundle_log_record;
-  logic                                                 upd_bundle_policy_write;
   logic                                                 bundle_upd_walk_valid;
   walk_write_t                                          bundle_upd_walk_write;
   logic                                                 bundle_walk_is_rollback;
@@ -71,20 +78,6 @@ module dmt_policy_env
   logic                                                 bundle_csr_commit;
   logic                                                 bundle_csr_abort;
   logic                                                 bundle_csr_fail;
-
-  // abstract update engine: one bundle request at a time, held until taken
-  logic                                                 request_valid_q;
-  bundle_request_e                                      request_q;
-  logic                                                 request_wait_q;
-  logic                                                 commit_owed_q;
-  logic                                                 engine_busy;
-  logic                                                 request_legal;
-  logic                                                 request_issue;
-  logic                                                 request_accept;
-  logic                                                 open_accept;
-  logic                                                 bundle_open;
-  logic                                                 engine_table_step;
-  logic                                                 policy_fire;
 
   // commit point and the previous generation's packets
   logic                                                 commit_in_open;
@@ -128,27 +121,43 @@ module dmt_policy_env
   logic                                                 seq_csr_lookup;
   logic                                                 seq_csr_hit;
 
-  dmt_bundle_ctrl u_ctrl (
+  always_comb begin
+    upd_bundle_log_record      = '0;
+    upd_bundle_log_record.kind = RECORD_EXACT;
+  end
+
+  dmt_bundle_driver u_driver (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .env_request               (env_request),
+      .env_request_kind          (env_request_kind),
+      .env_commit                (env_commit),
+      .env_append                (env_append),
+      .env_record                (upd_bundle_log_record),
+      .env_cancel                (1'b0),
+      .env_cancel_index          ('0),
+      .env_policy_write          (env_policy_write),
+      .env_policy_table          (env_policy_table),
+      .env_policy                (env_policy),
+      .env_walk_ready            (env_walk_ready),
+      .engine_busy               (engine_busy),
+      .commit_owed_q             (commit_owed_q),
+      .request_q                 (request_q),
+      .request_issue             (request_issue),
+      .request_accept            (request_accept),
+      .open_accept               (open_accept),
       .cmdrx_bundle_commit_accept(cmdrx_bundle_commit_accept),
       .upd_bundle_req_valid      (upd_bundle_req_valid),
-      .bundle_upd_req_ready      (bundle_upd_req_ready),
       .upd_bundle_req            (upd_bundle_req),
+      .upd_bundle_log_append     (upd_bundle_log_append),
+      .upd_bundle_cancel         (upd_bundle_cancel),
+      .upd_bundle_policy_write   (upd_bundle_policy_write),
       .bundle_upd_req_done       (bundle_upd_req_done),
       .bundle_upd_state          (bundle_upd_state),
       .bundle_upd_committed      (bundle_upd_committed),
       .bundle_upd_generation     (bundle_upd_generation),
       .bundle_upd_log_count      (bundle_upd_log_count),
-      .upd_bundle_log_append     (upd_bundle_log_append),
-      .upd_bundle_log_record     (upd_bundle_log_record),
-      .upd_bundle_cancel         (1'b0),
-      .upd_bundle_cancel_index   ('0),
-      .upd_bundle_policy_write   (upd_bundle_policy_write),
-      .upd_bundle_policy_table   (env_policy_table),
-      .upd_bundle_policy         (env_policy),
       .bundle_upd_walk_valid     (bundle_upd_walk_valid),
-      .upd_bundle_walk_ready     (env_walk_ready),
       .bundle_upd_walk_write     (bundle_upd_walk_write),
       .bundle_walk_is_rollback   (bundle_walk_is_rollback),
       .bundle_seq_generation     (bundle_seq_generation),
@@ -166,73 +175,6 @@ module dmt_policy_env
       .bundle_csr_fail           (bundle_csr_fail)
   );
 
-  // requests as the update engine sends them, judged from the state it sees
-  assign engine_busy = request_valid_q || request_wait_q;
-  assign bundle_open = bundle_upd_state == BUNDLE_OPEN || bundle_upd_state == BUNDLE_FAILED;
-
-  always_comb begin
-    case (env_request_kind)
-      BUNDLE_REQ_OPEN:  request_legal = !commit_owed_q && bundle_upd_state == BUNDLE_IDLE;
-      BUNDLE_REQ_CLOSE: request_legal = commit_owed_q && bundle_open;
-      BUNDLE_REQ_ABORT: request_legal = !commit_owed_q && bundle_open;
-      default:          request_legal = !commit_owed_q && bundle_upd_state == BUNDLE_OPEN;
-    endcase
-  end
-
-  assign request_issue = env_request && !engine_busy && request_legal && !cmdrx_bundle_commit_accept;
-  assign request_accept = upd_bundle_req_valid && bundle_upd_req_ready;
-  assign open_accept = request_accept && upd_bundle_req == BUNDLE_REQ_OPEN;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_valid_q <= 1'b0;
-      request_wait_q  <= 1'b0;
-      request_q       <= BUNDLE_REQ_OPEN;
-    end else begin
-      if (request_issue) begin
-        request_valid_q <= 1'b1;
-        request_q       <= env_request_kind;
-      end else if (request_accept) begin
-        request_valid_q <= 1'b0;
-      end
-      if (request_accept && !bundle_upd_req_done) begin
-        request_wait_q <= 1'b1;
-      end else if (bundle_upd_req_done) begin
-        request_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  assign upd_bundle_req_valid = request_valid_q;
-  assign upd_bundle_req = request_q;
-
-  // A commit is taken only with the command path empty. It leaves a CLOSE
-  // owed when a bundle is open, and a BAD_STATE completion otherwise.
-  assign cmdrx_bundle_commit_accept = env_commit && !engine_busy && !commit_owed_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_owed_q <= 1'b0;
-    end else if (cmdrx_bundle_commit_accept) begin
-      commit_owed_q <= bundle_open;
-    end else if (request_issue && env_request_kind == BUNDLE_REQ_CLOSE) begin
-      commit_owed_q <= 1'b0;
-    end
-  end
-
-  // operations of the open bundle, never beside a bundle request or a commit
-  assign engine_table_step = !engine_busy && !commit_owed_q && !cmdrx_bundle_commit_accept &&
-      !request_issue && bundle_upd_state == BUNDLE_OPEN;
-
-  always_comb begin
-    upd_bundle_log_record      = '0;
-    upd_bundle_log_record.kind = RECORD_EXACT;
-  end
-
-  assign upd_bundle_log_append = env_append && engine_table_step &&
-      bundle_upd_log_count < LOG_COUNT_W'(LOG_DEPTH);
-  assign upd_bundle_policy_write = env_policy_write && engine_table_step &&
-      32'(env_policy_table) < TABLE_COUNT;
   assign policy_fire = upd_bundle_policy_write && bundle_csr_state == BUNDLE_OPEN;
 
   // rule sets by generation parity
@@ -390,23 +332,23 @@ module dmt_policy_env
   logic stages_match;
   logic rollback_clean;
 
-  assign history_matches = commit_history_q[COMMIT_LAG-1:1] == u_ctrl.commit_stage_q;
-  assign drain_in_step = u_ctrl.state_q != BUNDLE_DRAIN ||
-      32'(since_commit) + 32'(u_ctrl.drain_count_q) == DRAIN_CYCLES - 1;
-  assign sweep_late = u_ctrl.state_q == BUNDLE_DRAIN || since_commit >= SINCE_W'(DRAIN_CYCLES);
-  assign walk_owned = (u_ctrl.u_walk.busy_q ||
-      !(u_ctrl.u_walk.issue_q || u_ctrl.u_walk.read_valid_q || u_ctrl.u_walk.record_valid_q ||
-        u_ctrl.u_walk.skid_valid_q != '0)) &&
-      (!u_ctrl.u_walk.busy_q ||
-       (u_ctrl.u_walk.rollback_q ?
-        (u_ctrl.state_q == BUNDLE_ROLLBACK || u_ctrl.state_q == BUNDLE_FAILED) :
-        u_ctrl.state_q == BUNDLE_SWEEP)) &&
-      (u_ctrl.state_q != BUNDLE_SWEEP || u_ctrl.u_walk.busy_q);
-  assign close_follows_commit = u_ctrl.commit_stage_q == '0 || commit_owed_q ||
+  assign history_matches = commit_history_q[COMMIT_LAG-1:1] == u_driver.u_ctrl.commit_stage_q;
+  assign drain_in_step = u_driver.u_ctrl.state_q != BUNDLE_DRAIN ||
+      32'(since_commit) + 32'(u_driver.u_ctrl.drain_count_q) == DRAIN_CYCLES - 1;
+  assign sweep_late = u_driver.u_ctrl.state_q == BUNDLE_DRAIN || since_commit >= SINCE_W'(DRAIN_CYCLES);
+  assign walk_owned = (u_driver.u_ctrl.u_walk.busy_q ||
+      !(u_driver.u_ctrl.u_walk.issue_q || u_driver.u_ctrl.u_walk.read_valid_q || u_driver.u_ctrl.u_walk.record_valid_q ||
+        u_driver.u_ctrl.u_walk.skid_valid_q != '0)) &&
+      (!u_driver.u_ctrl.u_walk.busy_q ||
+       (u_driver.u_ctrl.u_walk.rollback_q ?
+        (u_driver.u_ctrl.state_q == BUNDLE_ROLLBACK || u_driver.u_ctrl.state_q == BUNDLE_FAILED) :
+        u_driver.u_ctrl.state_q == BUNDLE_SWEEP)) &&
+      (u_driver.u_ctrl.state_q != BUNDLE_SWEEP || u_driver.u_ctrl.u_walk.busy_q);
+  assign close_follows_commit = u_driver.u_ctrl.commit_stage_q == '0 || commit_owed_q ||
       (engine_busy && request_q == BUNDLE_REQ_CLOSE);
 
-  assign rollback_clean = !(u_ctrl.state_q == BUNDLE_FAILED || u_ctrl.state_q == BUNDLE_ROLLBACK) ||
-      u_ctrl.u_walk.busy_q || u_ctrl.policy_dirty_q == '0;
+  assign rollback_clean = !(u_driver.u_ctrl.state_q == BUNDLE_FAILED || u_driver.u_ctrl.state_q == BUNDLE_ROLLBACK) ||
+      u_driver.u_ctrl.u_walk.busy_q || u_driver.u_ctrl.policy_dirty_q == '0;
 
   always_comb begin
     stages_match = 1'b1;
@@ -457,11 +399,11 @@ module dmt_policy_env
              bundle_seq_policy_pending[TABLE_INDEX] != bundle_seq_policy_active[TABLE_INDEX] &&
              u_slot.generation_stage[ENGINE_STAGE] != bundle_seq_generation);
       c_packet_across_discard :
-      cover (u_ctrl.rollback_end && packet_in_flight && bundle_seq_policy_dirty[TABLE_INDEX] &&
+      cover (u_driver.u_ctrl.rollback_end && packet_in_flight && bundle_seq_policy_dirty[TABLE_INDEX] &&
              bundle_seq_policy_pending[TABLE_INDEX] != bundle_seq_policy_active[TABLE_INDEX]);
       c_write_with_packet : cover (policy_fire && env_policy_table == THIS_TABLE && packet_in_flight);
       c_packet_across_flip :
-      cover (u_ctrl.sweep_end && packet_in_flight && bundle_seq_policy_dirty[TABLE_INDEX] &&
+      cover (u_driver.u_ctrl.sweep_end && packet_in_flight && bundle_seq_policy_dirty[TABLE_INDEX] &&
              bundle_seq_policy_pending[TABLE_INDEX] != bundle_seq_policy_active[TABLE_INDEX]);
     end
   end

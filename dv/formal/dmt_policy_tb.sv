@@ -1,6 +1,7 @@
 module dmt_policy_tb;
 
   import dmt_pkg::*;
+  import dmt_formal_tb_pkg::*;
 
   localparam int unsigned TABLE_INDEX = 1;
   localparam int unsigned CYCLES_DEFAULT = 200000;
@@ -26,7 +27,6 @@ module dmt_policy_tb;
   logic            env_packet_hit;
 
   string           test_name;
-  int unsigned     seed;
   int unsigned     cycles;
   int unsigned     packets;
   int unsigned     pending_packets;
@@ -109,22 +109,13 @@ module dmt_policy_tb;
       if (u_env.request_accept && u_env.upd_bundle_req == BUNDLE_REQ_FAIL) fails++;
       if (u_env.request_accept && u_env.upd_bundle_req == BUNDLE_REQ_ABORT) aborts++;
       if (u_env.policy_fire) policy_writes++;
-      if (u_env.u_ctrl.sweep_end && u_env.bundle_seq_policy_dirty[TABLE_INDEX]) flips++;
-      if (u_env.u_ctrl.rollback_end && u_env.bundle_seq_policy_dirty[TABLE_INDEX]) discards++;
+      if (u_env.u_driver.u_ctrl.sweep_end && u_env.bundle_seq_policy_dirty[TABLE_INDEX]) flips++;
+      if (u_env.u_driver.u_ctrl.rollback_end && u_env.bundle_seq_policy_dirty[TABLE_INDEX]) discards++;
     end
   end
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "miss_policy";
-    end
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = CYCLES_DEFAULT;
-    end
-    $display("TEST STARTED %s", test_name);
+    test_name = test_start("miss_policy", CYCLES_DEFAULT, cycles);
 
     bundle_length = 10;
     // reset falls after time zero so that a random start state sees its edge
@@ -157,13 +148,7 @@ module dmt_policy_tb;
     enough = packets >= PACKETS_MIN && commits >= COMMITS_MIN && aborts >= CASE_MIN &&
         fails >= CASE_MIN && old_packets >= CASE_MIN && pending_packets >= CASE_MIN &&
         flips >= CASE_MIN && discards >= CASE_MIN;
-    if (failures == 0 && enough) begin
-      $display("TEST PASSED %s", test_name);
-    end else if (failures != 0) begin
-      $display("TEST FAILED %s %0d assertion failures", test_name, failures);
-    end else begin
-      $display("TEST FAILED %s too few events to judge", test_name);
-    end
+    test_verdict(test_name, failures, enough);
     $finish;
   end
 

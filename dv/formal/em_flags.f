@@ -9,6 +9,7 @@ rtl/dmt_em_engine.sv
 rtl/checkers/dmt_em_checker.sv
 -f dv/models.f
 dv/formal/dmt_formal_pkg.sv
+dv/formal/dmt_formal_tb_pkg.sv
 dv/formal/dmt_em_flag_env.sv
 dv/formal/dmt_em_flag_checker.sv
 dv/formal/dmt_em_flag_tb.sv

@@ -7,6 +7,7 @@ rtl/dmt_lpm_engine.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
 -f dv/models.f
 dv/formal/dmt_formal_pkg.sv
+dv/formal/dmt_formal_tb_pkg.sv
 dv/formal/dmt_lpm_root_env.sv
 dv/formal/dmt_lpm_root_checker.sv
 dv/formal/dmt_lpm_root_tb.sv

@@ -7,6 +7,9 @@ rtl/dmt_seq_slot.sv
 rtl/checkers/dmt_bundle_checker.sv
 rtl/checkers/dmt_bundle_walk_checker.sv
 -f dv/models.f
+dv/formal/dmt_formal_pkg.sv
+dv/formal/dmt_formal_tb_pkg.sv
+dv/formal/dmt_bundle_driver.sv
 dv/formal/dmt_policy_env.sv
 dv/formal/dmt_policy_checker.sv
 dv/formal/dmt_policy_tb.sv

@@ -9,7 +9,8 @@ FORMAL_SBY := $(sort $(wildcard $(FORMAL_SRC)/*.sby))
 # folder, and the fault task of its proof must then fail.
 FORMAL_FAULTS := live_owner pending_delete_visible write_in_lookup_slot drain_cut_short \
 	commit_early owner_is_generation root_pending_any_generation root_flip_drops_pending \
-	policy_pending_any_generation policy_discard_keeps_dirty acl_owner_at_compare acl_stash_always_committed
+	policy_pending_any_generation policy_discard_keeps_dirty acl_owner_at_compare acl_stash_always_committed \
+	buddy_no_merge buddy_split_drops_half buddy_largest_first buddy_count_picked_order
 
 live_owner_SBY := em_flags
 live_owner_FILE := rtl/dmt_em_engine.sv
@@ -59,6 +60,22 @@ acl_owner_at_compare_EDIT := s/.lookup_memory_committed_s4(lookup_committed_s4),
 acl_stash_always_committed_SBY := acl_flags
 acl_stash_always_committed_FILE := rtl/dmt_acl_engine.sv
 acl_stash_always_committed_EDIT := s/.lookup_stash_committed_s2(lookup_committed_s2),/.lookup_stash_committed_s2(1'b1),/
+
+buddy_no_merge_SBY := buddy_blocks
+buddy_no_merge_FILE := rtl/dmt_buddy_alloc.sv
+buddy_no_merge_EDIT := s/carry = compute_write.m. \&\& compute_buddy_free.m.;/carry = 1'b0;/
+
+buddy_split_drops_half_SBY := buddy_blocks
+buddy_split_drops_half_FILE := rtl/dmt_buddy_alloc.sv
+buddy_split_drops_half_EDIT := s/alloc_split_q.m. <= lpm_order_t'(m) >= alloc_order_q \&\& lpm_order_t'(m) < alloc_pick_q;/alloc_split_q[m] <= 1'b0;/
+
+buddy_largest_first_SBY := buddy_blocks
+buddy_largest_first_FILE := rtl/dmt_buddy_alloc.sv
+buddy_largest_first_EDIT := s/for (int m = ORDERS - 1; m >= 0; m--) begin/for (int m = 0; m < ORDERS; m++) begin/
+
+buddy_count_picked_order_SBY := buddy_blocks
+buddy_count_picked_order_FILE := rtl/dmt_buddy_alloc.sv
+buddy_count_picked_order_EDIT := s/LPM_FREE_COUNT_W'(1) << alloc_order_q :/LPM_FREE_COUNT_W'(1) << alloc_pick_q :/
 
 # one sby task: $(1) file, $(2) task, $(3) work folder; sets result and seconds
 define formal_run

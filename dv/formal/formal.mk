@@ -77,10 +77,17 @@ buddy_count_picked_order_SBY := buddy_blocks
 buddy_count_picked_order_FILE := rtl/dmt_buddy_alloc.sv
 buddy_count_picked_order_EDIT := s/LPM_FREE_COUNT_W'(1) << alloc_order_q :/LPM_FREE_COUNT_W'(1) << alloc_pick_q :/
 
-# one sby task: $(1) file, $(2) task, $(3) work folder; sets result and seconds
+# A proof may have a limit of its own, which takes the place of FORMAL_TIMEOUT
+# for its tasks. The allocator's tasks take under two minutes on a loaded
+# machine, so a hang there is cut off early instead of holding a job.
+buddy_blocks_TIMEOUT := 300
+
+formal_timeout = $(or $($(1)_TIMEOUT),$(FORMAL_TIMEOUT))
+
+# one sby task: $(1) file, $(2) task, $(3) work folder, $(4) limit; sets result and seconds
 define formal_run
 	start=$$(date +%s); rc=0; \
-	timeout --kill-after=30 $(FORMAL_TIMEOUT) sby -f -d $(3) $(1) $(2) > $(3).log 2>&1 || rc=$$?; \
+	timeout --kill-after=30 $(4) sby -f -d $(3) $(1) $(2) > $(3).log 2>&1 || rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
 	  result=TIMEOUT; \
@@ -127,7 +134,7 @@ formal:
 # one task, named proof--task
 formal-task-%:
 	@id=$*; name=$${id%%--*}; task=$${id#*--}; dir=$(FORMAL_BUILD)/$$name-$$task; \
-	$(call formal_run,$(FORMAL_SRC)/$$name.sby,$$task,$$dir); \
+	$(call formal_run,$(FORMAL_SRC)/$$name.sby,$$task,$$dir,$(call formal_timeout,$(firstword $(subst --, ,$*)))); \
 	echo "$$result $$seconds" > $$dir.result
 
 formal-faults: $(addprefix formal-fault-,$(FORMAL_FAULTS))
@@ -138,7 +145,7 @@ $(addprefix formal-fault-,$(FORMAL_FAULTS)): formal-fault-%:
 	sed -e "$($*_EDIT)" $($*_FILE) > $$copy; \
 	if cmp -s $$copy $($*_FILE); then echo "fault $*: the edit matched nothing"; exit 1; fi; \
 	sed -e 's#^$($*_FILE)$$#'"$$copy"'#' $(FORMAL_SRC)/$($*_SBY).sby > $$dir/check.sby; \
-	$(call formal_run,$$dir/check.sby,fault,$$dir/run); \
+	$(call formal_run,$$dir/check.sby,fault,$$dir/run,$(call formal_timeout,$($*_SBY))); \
 	if [ "$$result" = FAIL ]; then \
 	  echo "fault $*: caught in $$seconds s," \
 	    "$$(grep -h -o 'failed assertion.*' $$dir/run.log | head -1 | sed -e 's/ at [^ ]*//')"; \

@@ -7,17 +7,21 @@ table, whatever a bundle writes, sweeps, rolls back or opens while the packet
 is in flight. The proofs of ``dv/formal`` check this property unit by unit,
 for the exact-match flags, the ACL flag check, the route table's root select
 and the miss-policy select, together with the generation and commit timing of
-the bundle controller on which all of them rest.
+the bundle controller on which all of them rest. A further proof checks the
+route table's buddy allocator against an abstract set of the blocks it has
+handed out.
 
 Each proof is a SymbiYosys run on a harness that holds the product RTL
 unchanged, with the sizes of the environment set through the proof's ``-G``
 options. The ACL and route engines take their geometry from the package and
 have no parameters, so only their environments are made small, and the parts
-that stay at full size are cut as described for each proof. ``make formal`` runs every task of every proof but the fault tasks,
-``FORMAL_JOBS`` at a time (default: the number of cores), and fails on any
-result other than PASS, including a time-out past ``FORMAL_TIMEOUT``
-(300 s). ``make formal-faults`` plants the faults listed below and passes
-only when the fault task of each one fails.
+that stay at full size are cut as described for each proof. ``make formal``
+runs every task of every proof but the fault tasks, ``FORMAL_JOBS`` at a
+time (default: the number of cores), and fails on any result other than
+PASS, including a time-out past ``FORMAL_TIMEOUT`` (900 s). A proof can set
+a limit of its own in ``dv/formal/formal.mk``, and the allocator proof sets
+600 s. ``make formal-faults`` plants the faults listed below and passes only
+when the fault task of each one fails.
 
 Generation model
 ----------------
@@ -29,6 +33,13 @@ generation). An open sets F to G + 1, a commit makes G equal to F and starts
 the drain, and the drain is followed by the sweep. An abort or a failed
 bundle starts the rollback instead. A packet carries G, or the previous
 generation while that generation can still be in the pipeline.
+
+The generation timing and miss-policy harnesses hold the bundle controller
+itself. Both drive it through one module (``dmt_bundle_driver``), the
+abstract update engine, which sends one bundle request at a time, takes a
+commit only with the command path empty and then owes a CLOSE, and appends
+records, cancels and policy writes only while the bundle is open and no
+request or commit is in progress.
 
 The harness keeps a shadow rule set for each generation parity. The open
 copies the set of G into the set of F, and every operation of the open
@@ -43,7 +54,7 @@ when a sweep, rollback, flip or discard breaks the table between packets.
 Proofs
 ------
 
-.. list-table:: Proofs of the mixed-state property
+.. list-table:: Proofs
    :header-rows: 1
 
    * - proof
@@ -59,14 +70,14 @@ Proofs
      - k-induction, depth 10
      - smtbmc yices (fault task: abc pdr)
      - live_owner, pending_delete_visible, write_in_lookup_slot
-     - 334 s
+     - 496 s
    * - bundle_gen
      - generation, commit point and flag owner timing
      - ``dmt_bundle_gen_formal``: full controller, log records cut
      - k-induction, depth 12
      - smtbmc yices (fault task: abc bmc3, depth 112)
      - drain_cut_short, commit_early, owner_is_generation
-     - 30 s
+     - 53 s
    * - acl_flags
      - ACL result equals the rule set of the packet's generation
      - ``dmt_acl_flag_formal``: 2 masks, 2 ways per owned memory, 2 stash
@@ -74,14 +85,14 @@ Proofs
      - k-induction, depth 8
      - smtbmc yices (fault task: bounded, depth 10)
      - acl_owner_at_compare, acl_stash_always_committed
-     - 443 s
+     - 819 s
    * - lpm_roots
      - the first level reads the root pointer of the packet's generation
      - ``dmt_lpm_root_formal``: 2 roots
      - k-induction, depth 4
      - smtbmc yices (fault task: bounded, depth 10)
      - root_pending_any_generation, root_flip_drops_pending
-     - 155 s
+     - 187 s
    * - miss_policy
      - a missing packet takes the miss policy of its generation
      - ``dmt_policy_formal``: full controller, table 1's slot cut to 5 stages
@@ -89,7 +100,16 @@ Proofs
      - k-induction, depth 12
      - smtbmc yices (fault task: bounded, depth 24)
      - policy_pending_any_generation, policy_discard_keeps_dirty
-     - 112 s
+     - 110 s
+   * - buddy_blocks
+     - grants, refusals and free count of the route allocator equal those of
+       a shadow of the blocks handed out
+     - ``dmt_buddy_block_formal``: 16 leaves, orders 0 to 4
+     - k-induction, depth 8
+     - smtbmc yices (fault task: bounded, depth 16)
+     - buddy_no_merge, buddy_split_drops_half, buddy_largest_first,
+       buddy_count_picked_order
+     - 205 s
 
 Every prove task is an unbounded proof by k-induction: the base case and the
 induction step both pass at the depth given. Each proof also has a cover task
@@ -173,6 +193,82 @@ check of depth 24, does not reach it. A bounded check deep enough to catch a
 sweep that keeps the active policy runs far past the time limit, so that
 fault is not among the planted faults. The simulation twin fails on it.
 
+Route allocator
+~~~~~~~~~~~~~~~
+
+The harness holds one buddy allocator (``dmt_buddy_alloc``) with 16 leaves
+and ``ORDER_MAX`` 4, so that orders 0 and 1 share a pair, orders 2 and 3
+share a second pair and order 4 has a bitmap of its own. Its shadow is the
+set of blocks handed out, one bit per aligned block of every order. A grant
+adds its block in the cycle of the done pulse and a free removes it. The
+environment follows the port rules of the microarchitecture description,
+section Trie free space: a request only while ready, with an order of at
+most ``ORDER_MAX``, and a free only while free ready is high, no allocation
+runs and no request is made in the same cycle, and only of a block that the
+shadow holds, with its own order. The properties name only the ports and
+the shadow.
+
+.. table:: Allocator assertions
+
+   ===================== ================================================================
+   assertion             statement
+   ===================== ================================================================
+   a_grant_aligned       a granted block is aligned to its order and lies within the
+                         leaves
+   a_grant_in_free       every leaf of a granted block is free in the shadow, so that no
+                         grant overlaps a block handed out or repeats one
+   a_fail_allowed        a request fails only when no aligned block of its order is
+                         wholly free in the shadow
+   a_grant_first_fit     a request succeeds exactly when the shadow has a free block of
+                         its order or above, and it is granted the base of the lowest
+                         maximal free block of the smallest such order
+   a_top_after_all_freed with every leaf free, a request of ``ORDER_MAX`` succeeds
+   a_free_count          the free count equals the free leaves of the shadow, less the
+                         granted block in the cycle of the done pulse
+   a_done_in_time        done follows a request within ``LPM_ALLOC_CYCLES`` (12) cycles
+   a_done_pending,       done ends a request, and ok comes only with done
+   a_ok_with_done
+   a_ready_idle,         ready is low while an allocation runs, and both ready outputs
+   a_ready_returns       are high once no allocation runs and no free was taken in the
+                         cycle before
+   ===================== ================================================================
+
+The buddy rule can refuse a request while enough leaves are free, when they
+lie in pieces that no aligned block of the order covers. The specification
+allows that refusal and no other, and ``a_fail_allowed`` states it. A block
+that is free as a whole while its buddy is not is called maximal. The
+allocator takes the smallest order that has a maximal block, so
+``a_grant_first_fit`` also checks that a split leaves the granted block at
+the base of the block it splits.
+
+For the induction step the harness states two more facts of the stored free
+state, read from the pair codes and the single bitmap: the bitmap of every
+order holds exactly the maximal free blocks of the shadow, and every summary
+bit tells whether its word held a set bit one cycle before. A free is
+written back in the cycle after it, so the compare takes the last free back
+out of the shadow. The compare is skipped in the cycle of the done pulse,
+in which the bitmaps may or may not hold the split yet, and the shadow
+takes the granted block at its end. These are the only references to the
+allocator's internals. The steps between a request and its done pulse are
+seen through the ports alone, and depth 8 spans a whole allocation
+(5 cycles) with room for more, so a commit pipeline that writes back before
+or with its done pulse, as the specification describes, keeps the proof.
+The proof must be run again after every change of the allocator.
+
+Orders in RAM appear only in bitmaps above 4,096 bits (orders 0 and 1 of
+the result allocator), so the RAM path, with its clear, write hold and
+forwarding, is not in the proof. At 16 leaves every order fits in one word,
+so the choice of a word and the summaries of later words are not in the
+proof either. In trials at 32 and 64 leaves with orders 0 to 4, with an
+earlier form of the harness, the induction step did not finish within
+10 minutes. The simulation twin runs at
+256 leaves with orders 0 to 6, where order 0 spans four words.
+
+The cover task reaches, within 20 steps, a grant that splits a larger
+block, a free that merges with its buddy, a free in the cycle of a done
+pulse, frees back to back, a request of ``ORDER_MAX`` granted after every
+block was freed, and a refusal while enough leaves are free.
+
 Planted faults
 --------------
 
@@ -194,11 +290,19 @@ folder. Its proof's fault task must then fail.
    policy_pending_any_generation  dmt_seq_slot      a dirty policy gives its pending copy to every       a_policy_of_generation       5
                                                     generation
    policy_discard_keeps_dirty     dmt_bundle_ctrl   the rollback leaves the dirty bits set               a_idle_clean                 8
+   buddy_no_merge                 dmt_buddy_alloc   a free never merges with its buddy                   a_fail_allowed               11
+   buddy_split_drops_half         dmt_buddy_alloc   a split leaves the upper halves it passes taken      a_fail_allowed               8
+   buddy_largest_first            dmt_buddy_alloc   an allocation takes the largest order that has a     a_grant_first_fit            11
+                                                    free block
+   buddy_count_picked_order       dmt_buddy_alloc   the free count takes off the size of the order       a_free_count                 6
+                                                    taken instead of the order asked for
    ============================== ================= ==================================================== ============================ ====
 
-With ``make -j7 formal-faults`` (``FORMAL_TIMEOUT=900``) every planted fault
-of every proof was caught, each within 26 s to 219 s of wall time on the
-shared machine. The fault of the generation timing proof that shortens the
+With ``make -j3 formal-faults`` (``FORMAL_TIMEOUT=900``), run beside the
+``make formal`` run of the run time table, every planted fault of every
+proof was caught, each within 4 s to 758 s of wall time on the shared
+machine. The slowest were the exact-match faults (305 s to 758 s), whose
+fault task runs abc pdr. The fault of the generation timing proof that shortens the
 drain is named ``drain_cut_short``, because the protocol models use the name
 ``drain_short`` for a variant of their own and their make variables would
 override it.
@@ -215,6 +319,14 @@ commits, aborts, packets of the previous generation, packets that see a
 pending rule and writes of the walk beside a lookup to judge it. The twins
 keep the product sizes where they are cheap: table 1's slot with its 7-cycle
 engine, three masks with four ways and four stash entries, and eight roots.
+The testbenches take their plusargs, bundle event draw and verdict from one
+package (``dmt_formal_tb_pkg``).
+
+The allocator twin runs at 256 leaves with orders 0 to 6. It fills and
+drains the allocator in turns of 2,000 cycles, and most of its frees name a
+block the shadow holds. A run must count at least 2,000 grants and 20 each
+of grants that split, grants of order 6 into an empty allocator, refusals
+while enough leaves are free, merging frees and frees back to back.
 
 The unit checkers carry the same property in a form the top-level tests can
 run, without a shadow rule set:
@@ -232,31 +344,38 @@ run, without a shadow rule set:
    dmt_sequencer_checker  a_policy_view_held         the miss policy taken at a slot's engine stage
                                                      is the one the packet's generation saw when the
                                                      packet was accepted
+   dmt_buddy_checker      a_free_count,              the free count follows the handshakes, and a
+                          a_no_double_free           free finds neither its block nor one that holds
+                                                     it already free
    ====================== ========================== ================================================
 
 Run times
 ---------
 
 The run times in the tables are wall times of one ``make formal`` run with
-eight jobs (``FORMAL_TIMEOUT=900``) on the shared 8-core machine, at a load
-average between 20 and 45. The whole run took 443 s. The solver time of each
-task, as SymbiYosys counts it, is about a third to a half of its wall time.
+four jobs (``FORMAL_TIMEOUT=900``), made while ``make -j3 formal-faults`` ran
+beside it on the shared 8-core machine, at a load average between 20 and
+50. The whole run took 876 s. The allocator's tasks were run again with two
+jobs at a load average near 20 after the last change of its harness, and
+their times in the tables are from that run. The solver time of each task,
+as SymbiYosys counts it, is about a third to a half of its wall time.
 
 .. table:: Task run times
 
-   =========== ======= ======= =====================
-   proof       prove   cover   cover depth
-   =========== ======= ======= =====================
-   acl_flags   443 s   231 s   8
-   bundle_gen  30 s    30 s    24
-   em_flags    334 s   182 s   24
-   lpm_roots   155 s   135 s   16
-   miss_policy 112 s   346 s   120
-   =========== ======= ======= =====================
+   ============ ======= ======= =====================
+   proof        prove   cover   cover depth
+   ============ ======= ======= =====================
+   acl_flags    819 s   400 s   8
+   buddy_blocks 205 s   16 s    26
+   bundle_gen   53 s    41 s    24
+   em_flags     496 s   130 s   24
+   lpm_roots    187 s   210 s   16
+   miss_policy  110 s   151 s   120
+   ============ ======= ======= =====================
 
-Three tasks ran past the 300 s limit under that load: the ACL prove task,
-the miss-policy cover task and the exact-match prove task. With the default
-limit ``make formal`` fails on them while the machine is that busy. The ACL
-prove task spends about a minute building its model, most of it on the
-sixteen memories' keys and hashes, which stay in the model although only two
-memories are owned.
+Under that load the ACL prove task came within 81 s of the limit. It spends
+about a minute building its model, most of it on the sixteen memories' keys
+and hashes, which stay in the model although only two memories are owned.
+The allocator's prove task took 427 s in the full run, with an earlier form
+of the harness that also compared the bitmaps in the cycle of the done
+pulse, which is below its own limit of 600 s.

@@ -232,9 +232,9 @@ module dmt_buddy_block_env
   // Induction strengthening: the stored bitmaps hold the maximal free blocks
   // of the shadow, and each summary tells whether its word was empty one
   // cycle before. A free is written back in the cycle after it, so the last
-  // free is taken back out of the shadow for the compare, and the block of
-  // an allocation is written back when done rises, one cycle before the
-  // shadow takes it.
+  // free is taken back out of the shadow for the compare. The cycle of the
+  // done pulse is skipped, because the shadow takes the granted block only
+  // at its end while the bitmaps may already hold the split.
 `ifdef FORMAL_INDUCTION
   localparam int unsigned WORD_W = 64;
   localparam int unsigned CODE_W = 2;
@@ -298,9 +298,6 @@ module dmt_buddy_block_env
     word_taken = taken_q;
     if (freed_valid_q) begin
       word_taken[freed_order_q][freed_base_q>>freed_order_q] = 1'b1;
-    end
-    if (grant) begin
-      word_taken[pending_order_q][alloc_update_base>>pending_order_q] = 1'b1;
     end
   end
 
@@ -367,7 +364,7 @@ module dmt_buddy_block_env
   always_comb begin
     if (rst_n) begin
       a_shadow_disjoint : assert (shadow_disjoint);
-      a_words_match_shadow : assert (words_ok);
+      a_words_match_shadow : assert (alloc_update_done || words_ok);
       a_summaries_match_shadow : assert (summaries_ok);
     end
   end

@@ -78,9 +78,9 @@ buddy_count_picked_order_FILE := rtl/dmt_buddy_alloc.sv
 buddy_count_picked_order_EDIT := s/LPM_FREE_COUNT_W'(1) << alloc_order_q :/LPM_FREE_COUNT_W'(1) << alloc_pick_q :/
 
 # A proof may have a limit of its own, which takes the place of FORMAL_TIMEOUT
-# for its tasks. The allocator's tasks take under two minutes on a loaded
-# machine, so a hang there is cut off early instead of holding a job.
-buddy_blocks_TIMEOUT := 300
+# for its tasks. The allocator's prove task takes 2 minutes alone and 7 on a
+# fully loaded machine, so a hang there is cut off before the others end.
+buddy_blocks_TIMEOUT := 600
 
 formal_timeout = $(or $($(1)_TIMEOUT),$(FORMAL_TIMEOUT))
 

@@ -9,7 +9,8 @@ FORMAL_SBY := $(sort $(wildcard $(FORMAL_SRC)/*.sby))
 # folder, and the fault task of its proof must then fail.
 FORMAL_FAULTS := live_owner pending_delete_visible write_in_lookup_slot drain_cut_short \
 	commit_early owner_is_generation root_pending_any_generation root_flip_drops_pending \
-	policy_pending_any_generation policy_discard_keeps_dirty acl_owner_at_compare acl_stash_always_committed
+	policy_pending_any_generation policy_discard_keeps_dirty acl_owner_at_compare acl_stash_always_committed \
+	buddy_no_merge buddy_split_drops_half buddy_largest_first buddy_count_picked_order
 
 live_owner_SBY := em_flags
 live_owner_FILE := rtl/dmt_em_engine.sv
@@ -60,10 +61,33 @@ acl_stash_always_committed_SBY := acl_flags
 acl_stash_always_committed_FILE := rtl/dmt_acl_engine.sv
 acl_stash_always_committed_EDIT := s/.lookup_stash_committed_s2(lookup_committed_s2),/.lookup_stash_committed_s2(1'b1),/
 
-# one sby task: $(1) file, $(2) task, $(3) work folder; sets result and seconds
+buddy_no_merge_SBY := buddy_blocks
+buddy_no_merge_FILE := rtl/dmt_buddy_alloc.sv
+buddy_no_merge_EDIT := s/carry = compute_write.m. \&\& compute_buddy_free.m.;/carry = 1'b0;/
+
+buddy_split_drops_half_SBY := buddy_blocks
+buddy_split_drops_half_FILE := rtl/dmt_buddy_alloc.sv
+buddy_split_drops_half_EDIT := s/alloc_split_q.m. <= lpm_order_t'(m) >= alloc_order_q \&\& lpm_order_t'(m) < alloc_pick_q;/alloc_split_q[m] <= 1'b0;/
+
+buddy_largest_first_SBY := buddy_blocks
+buddy_largest_first_FILE := rtl/dmt_buddy_alloc.sv
+buddy_largest_first_EDIT := s/for (int m = ORDERS - 1; m >= 0; m--) begin/for (int m = 0; m < ORDERS; m++) begin/
+
+buddy_count_picked_order_SBY := buddy_blocks
+buddy_count_picked_order_FILE := rtl/dmt_buddy_alloc.sv
+buddy_count_picked_order_EDIT := s/LPM_FREE_COUNT_W'(1) << alloc_order_q :/LPM_FREE_COUNT_W'(1) << alloc_pick_q :/
+
+# A proof may have a limit of its own, which takes the place of FORMAL_TIMEOUT
+# for its tasks. The allocator's prove task takes 2 to 4 minutes on the shared
+# machine, so a hang there is cut off before the slowest proofs end.
+buddy_blocks_TIMEOUT := 600
+
+formal_timeout = $(or $($(1)_TIMEOUT),$(FORMAL_TIMEOUT))
+
+# one sby task: $(1) file, $(2) task, $(3) work folder, $(4) limit; sets result and seconds
 define formal_run
 	start=$$(date +%s); rc=0; \
-	timeout --kill-after=30 $(FORMAL_TIMEOUT) sby -f -d $(3) $(1) $(2) > $(3).log 2>&1 || rc=$$?; \
+	timeout --kill-after=30 $(4) sby -f -d $(3) $(1) $(2) > $(3).log 2>&1 || rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
 	  result=TIMEOUT; \
@@ -110,7 +134,7 @@ formal:
 # one task, named proof--task
 formal-task-%:
 	@id=$*; name=$${id%%--*}; task=$${id#*--}; dir=$(FORMAL_BUILD)/$$name-$$task; \
-	$(call formal_run,$(FORMAL_SRC)/$$name.sby,$$task,$$dir); \
+	$(call formal_run,$(FORMAL_SRC)/$$name.sby,$$task,$$dir,$(call formal_timeout,$(firstword $(subst --, ,$*)))); \
 	echo "$$result $$seconds" > $$dir.result
 
 formal-faults: $(addprefix formal-fault-,$(FORMAL_FAULTS))
@@ -121,7 +145,7 @@ $(addprefix formal-fault-,$(FORMAL_FAULTS)): formal-fault-%:
 	sed -e "$($*_EDIT)" $($*_FILE) > $$copy; \
 	if cmp -s $$copy $($*_FILE); then echo "fault $*: the edit matched nothing"; exit 1; fi; \
 	sed -e 's#^$($*_FILE)$$#'"$$copy"'#' $(FORMAL_SRC)/$($*_SBY).sby > $$dir/check.sby; \
-	$(call formal_run,$$dir/check.sby,fault,$$dir/run); \
+	$(call formal_run,$$dir/check.sby,fault,$$dir/run,$(call formal_timeout,$($*_SBY))); \
 	if [ "$$result" = FAIL ]; then \
 	  echo "fault $*: caught in $$seconds s," \
 	    "$$(grep -h -o 'failed assertion.*' $$dir/run.log | head -1 | sed -e 's/ at [^ ]*//')"; \

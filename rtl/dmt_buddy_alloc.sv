@@ -74,7 +74,7 @@ module dmt_buddy_alloc
   // a RAM read takes two cycles, so frees spend two more cycles in the pipeline
   localparam int unsigned FREE_STAGES = HAS_RAM ? 3 : 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ALLOC_IDLE,
     ALLOC_WAIT,
     ALLOC_ORDER,
@@ -82,6 +82,7 @@ module dmt_buddy_alloc
     ALLOC_READ,
     ALLOC_READ_WAIT,
     ALLOC_FIND,
+    ALLOC_PREPARE,
     ALLOC_COMMIT
   } alloc_state_e;
 
@@ -135,7 +136,6 @@ module dmt_buddy_alloc
   logic                                               compute_valid;
   logic         [       ADDRESS_W-1:0]                compute_base;
   lpm_order_t                                         compute_order;
-  logic         [       ADDRESS_W-1:0]                operation_base;
   logic         [          ORDERS-1:0]                compute_buddy_free;
   logic         [          ORDERS-1:0]                compute_write;
 
@@ -155,8 +155,10 @@ module dmt_buddy_alloc
   logic         [     BIT_INDEX_W-1:0]                pick_bit;
   logic         [       ADDRESS_W-1:0]                pick_base;
   logic                                               alloc_find;
+  logic                                               alloc_prepare;
   logic                                               alloc_commit;
   logic                                               alloc_find_q;
+  logic                                               alloc_prepare_q;
   logic                                               alloc_commit_q;
   logic         [          ORDERS-1:0]                alloc_taken_q;
   logic         [          ORDERS-1:0]                alloc_split_q;
@@ -186,7 +188,6 @@ module dmt_buddy_alloc
   assign compute_valid = free_valid_q[FREE_STAGES-1];
   assign compute_base = free_base_q[FREE_STAGES-1];
   assign compute_order = free_order_q[FREE_STAGES-1];
-  assign operation_base = alloc_commit ? alloc_base_q : compute_base;
   assign free_busy = free_valid_q != '0 || bitmap_idle != '1;
 
   // RAM reads must be two cycles apart, so no free is taken while one is issued
@@ -242,20 +243,23 @@ module dmt_buddy_alloc
     end
   end
 
-  // The find and commit steps drive every bitmap, so each has a flop of its
-  // own instead of a decode of the state.
+  // The find, prepare and commit steps drive every bitmap, so each has a
+  // flop of its own instead of a decode of the state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_find_q   <= 1'b0;
-      alloc_commit_q <= 1'b0;
+      alloc_find_q    <= 1'b0;
+      alloc_prepare_q <= 1'b0;
+      alloc_commit_q  <= 1'b0;
     end else begin
       alloc_find_q <= (alloc_state_q == ALLOC_WORD && !HAS_RAM) || alloc_state_q == ALLOC_READ_WAIT;
-      alloc_commit_q <= alloc_state_q == ALLOC_FIND;
+      alloc_prepare_q <= alloc_state_q == ALLOC_FIND;
+      alloc_commit_q <= alloc_state_q == ALLOC_PREPARE;
     end
   end
 
-  assign alloc_find   = alloc_find_q;
-  assign alloc_commit = alloc_commit_q;
+  assign alloc_find    = alloc_find_q;
+  assign alloc_prepare = alloc_prepare_q;
+  assign alloc_commit  = alloc_commit_q;
 
   // orders taken and split by the commit
   always_ff @(posedge clk) begin
@@ -297,7 +301,8 @@ module dmt_buddy_alloc
         ALLOC_WORD: alloc_state_q <= HAS_RAM ? ALLOC_READ : ALLOC_FIND;
         ALLOC_READ: alloc_state_q <= ALLOC_READ_WAIT;
         ALLOC_READ_WAIT: alloc_state_q <= ALLOC_FIND;
-        ALLOC_FIND: alloc_state_q <= ALLOC_COMMIT;
+        ALLOC_FIND: alloc_state_q <= ALLOC_PREPARE;
+        ALLOC_PREPARE: alloc_state_q <= ALLOC_COMMIT;
         default: begin
           alloc_state_q <= ALLOC_IDLE;
           alloc_done_q  <= 1'b1;
@@ -349,26 +354,33 @@ module dmt_buddy_alloc
     localparam int unsigned BANK_ADDRESS_W = (WORDS > 1) ? $clog2(WORDS) : 1;
     localparam bit IN_RAM = order_in_ram(m);
 
-    logic [     ADDRESS_W-1:0] index;
-    logic [BANK_ADDRESS_W-1:0] word_address;
-    logic [   BIT_INDEX_W-1:0] position;
-    logic [   BIT_INDEX_W-1:0] changed;
-    logic                      alloc_taken;
-    logic                      alloc_split;
-    logic [BANK_ADDRESS_W-1:0] alloc_address;
+    logic [     ADDRESS_W-1:0] free_index;
+    logic [BANK_ADDRESS_W-1:0] free_address;
+    logic [   BIT_INDEX_W-1:0] free_position;
+    logic [   BIT_INDEX_W-1:0] free_changed;
+    logic [        WORD_W-1:0] free_data;
+    logic [     ADDRESS_W-1:0] base_index;
+    logic [BANK_ADDRESS_W-1:0] base_address;
+    logic [   BIT_INDEX_W-1:0] base_position;
+    logic [BANK_ADDRESS_W-1:0] find_address;
+    logic [        WORD_W-1:0] prepare_data;
+    logic [        WORD_W-1:0] prepared_data_q;
     logic [BANK_ADDRESS_W-1:0] read_address;
     logic [BANK_ADDRESS_W-1:0] write_address;
     logic [        WORD_W-1:0] write_data;
 
-    // the block at this order that holds the freed or allocated block
-    assign index = operation_base >> m;
-    assign word_address = BANK_ADDRESS_W'(index >> SHIFT);
-    assign position = BIT_INDEX_W'(index) & BIT_INDEX_W'((1 << SHIFT) - 1);
-    assign compute_buddy_free[m] = m < ORDER_MAX && bitmap_read_data[m][position^BIT_INDEX_W'(1)];
+    // the block at this order that holds the freed block
+    assign free_index = compute_base >> m;
+    assign free_address = BANK_ADDRESS_W'(free_index >> SHIFT);
+    assign free_position = BIT_INDEX_W'(free_index) & BIT_INDEX_W'((1 << SHIFT) - 1);
+    assign compute_buddy_free[m] = m < ORDER_MAX &&
+        bitmap_read_data[m][free_position^BIT_INDEX_W'(1)];
 
-    assign alloc_address = alloc_word_q[BANK_ADDRESS_W-1:0];
-    assign alloc_taken = alloc_commit && alloc_taken_q[m];
-    assign alloc_split = alloc_commit && alloc_split_q[m];
+    // the block at this order that holds the allocated block
+    assign base_index = alloc_base_q >> m;
+    assign base_address = BANK_ADDRESS_W'(base_index >> SHIFT);
+    assign base_position = BIT_INDEX_W'(base_index) & BIT_INDEX_W'((1 << SHIFT) - 1);
+    assign find_address = alloc_word_q[BANK_ADDRESS_W-1:0];
 
     if (IN_RAM) begin : g_ram_read
       logic [ADDRESS_W-1:0] issue_index;
@@ -377,35 +389,52 @@ module dmt_buddy_alloc
       assign bitmap_read_request[m] = (alloc_state_q == ALLOC_READ && alloc_pick_q == lpm_order_t'(m)) ||
           (free_valid_q[0] && free_order_q[0] <= lpm_order_t'(m));
       assign read_address = (alloc_state_q == ALLOC_READ) ?
-          alloc_address : BANK_ADDRESS_W'(issue_index >> SHIFT);
+          find_address : BANK_ADDRESS_W'(issue_index >> SHIFT);
     end else begin : g_flop_read
       // flops are read in the cycle that uses the word
       assign bitmap_read_request[m] = 1'b0;
-      assign read_address = alloc_find ? alloc_address : word_address;
+      assign read_address = alloc_find ? find_address : alloc_prepare ? base_address : free_address;
     end
 
-    // Write back one changed bit: the taken block, the upper half of a split,
-    // the merged buddy or the freed block. A split in a RAM has not read its
-    // word, which is known to be empty.
-    assign changed = position ^ BIT_INDEX_W'(alloc_split ||
-        (compute_write[m] && compute_buddy_free[m]));
-    assign bitmap_write_request[m] = alloc_taken || alloc_split || compute_write[m];
-    assign write_address = word_address;
+    // A free writes back one changed bit: the merged buddy or the freed block.
+    assign free_changed = free_position ^ BIT_INDEX_W'(compute_write[m] && compute_buddy_free[m]);
 
     always_comb begin
-      write_data = (IN_RAM && alloc_split) ? '0 : bitmap_read_data[m];
-      write_data[changed] = alloc_split || (compute_write[m] && !compute_buddy_free[m]);
+      free_data = bitmap_read_data[m];
+      free_data[free_changed] = compute_write[m] && !compute_buddy_free[m];
     end
 
+    // The commit writes registered words only. The taken order clears its
+    // block in the word that the find step read (a RAM word is held since
+    // then). A split order has no free block, so its word is the upper half
+    // alone and is not read. Any other order keeps the word read here, which
+    // the pair needs when only its partner order is written.
+    always_comb begin
+      prepare_data = bitmap_read_data[m];
+      if (alloc_split_q[m]) begin
+        prepare_data = '0;
+        prepare_data[base_position^BIT_INDEX_W'(1)] = 1'b1;
+      end else if (alloc_taken_q[m]) begin
+        prepare_data[base_position] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_prepare) begin
+        prepared_data_q <= prepare_data;
+      end
+    end
+
+    assign bitmap_write_request[m] = (alloc_commit && (alloc_taken_q[m] || alloc_split_q[m])) ||
+        compute_write[m];
+    assign write_address = alloc_commit ? base_address : free_address;
+    assign write_data = alloc_commit ? prepared_data_q : free_data;
+
     if (pair_lower(m)) begin : g_pair
-      logic [BANK_ADDRESS_W-1:0] pair_write_address;
       logic [         WORDS-1:0] lower_summary;
       logic [         WORDS-1:0] upper_summary;
       logic [     WORDS_MAX-1:0] padded_lower_summary;
       logic [     WORDS_MAX-1:0] padded_upper_summary;
-
-      assign pair_write_address = bitmap_write_request[m+1] ?
-          g_order[m+1].write_address : write_address;
 
       dmt_buddy_pair #(
           .LOWER_BITS(BITS),
@@ -416,7 +445,7 @@ module dmt_buddy_alloc
           .read_address       (read_address),
           .read_lower         (bitmap_read_data[m]),
           .read_upper         (bitmap_read_data[m+1]),
-          .write_address      (pair_write_address),
+          .write_address      (write_address),
           .write_lower_request(bitmap_write_request[m]),
           .write_lower        (write_data),
           .write_upper_request(bitmap_write_request[m+1]),
@@ -440,8 +469,10 @@ module dmt_buddy_alloc
     end else if (pair_upper(m)) begin : g_pair_upper
       // the row address is the same for both orders of a pair, and the lower one drives it
       logic [BANK_ADDRESS_W-1:0] unused_read_address;
+      logic [BANK_ADDRESS_W-1:0] unused_write_address;
 
-      assign unused_read_address = read_address;
+      assign unused_read_address  = read_address;
+      assign unused_write_address = write_address;
 
     end else begin : g_single
       logic [    WORDS-1:0] summary;

@@ -27,7 +27,11 @@ module dmt_buddy_checker
 
     input logic [LPM_FREE_COUNT_W-1:0] alloc_update_free_count,
 
-    // the free pipeline at its last stage, and the bitmap ports
+    // the allocation steps that write, the free pipeline at its last stage,
+    // and the bitmap ports
+    input logic                                   alloc_prepare,
+    input logic                                   alloc_commit,
+    input lpm_order_t                             alloc_pick,
     input logic                                   compute_valid,
     input logic       [ADDRESS_W-1:0]             compute_base,
     input lpm_order_t                             compute_order,
@@ -42,6 +46,7 @@ module dmt_buddy_checker
   logic       [LPM_FREE_COUNT_W-1:0] expected_count;
   logic                              alloc_taken;
   logic                              own_block_set;
+  logic       [          ORDERS-1:0] commit_orders;
 
   function automatic logic aligned(logic [ADDRESS_W-1:0] base, lpm_order_t order);
     return (base & ~({ADDRESS_W{1'b1}} << order)) == '0;
@@ -96,6 +101,13 @@ module dmt_buddy_checker
         own_block_set |=
             bitmap_read_data[m][BIT_INDEX_W'((int'(compute_base)>>m)&(word_blocks(m)-1))];
       end
+    end
+  end
+
+  // the taken order and every order split on the way down to the request
+  always_comb begin
+    for (int m = 0; m < ORDERS; m++) begin
+      commit_orders[m] = m >= int'(pending_order_q) && m <= int'(alloc_pick);
     end
   end
 
@@ -159,6 +171,27 @@ module dmt_buddy_checker
   a_free_count :
   assert property (alloc_update_free_count == expected_count);
 
+  // The commit writes words prepared a cycle earlier without forwarding, so
+  // no free may be in the last stage during either step.
+  a_commit_after_prepare :
+  assert property (alloc_commit |-> $past(alloc_prepare));
+
+  a_no_free_in_allocation :
+  assert property (compute_valid |-> !alloc_prepare && !alloc_commit);
+
+  a_commit_orders :
+  assert property (alloc_commit |-> bitmap_write_request == commit_orders);
+
+  a_write_owner :
+  assert property (!alloc_commit && !compute_valid |-> bitmap_write_request == '0);
+
+  // a split order is written from the base alone, so its word must be empty
+  for (genvar m = RAM_ORDERS; m < ORDERS; m++) begin : g_flop_order
+    a_split_word_empty :
+    assert property (alloc_prepare && commit_orders[m] && m < int'(alloc_pick) |->
+        bitmap_read_data[m] == '0);
+  end
+
   // a RAM bitmap takes a read and a write at most every second cycle
   for (genvar m = 0; m < RAM_ORDERS; m++) begin : g_ram_order
     a_read_spacing :
@@ -200,6 +233,9 @@ bind dmt_buddy_alloc dmt_buddy_checker #(
     .update_alloc_free_base (update_alloc_free_base),
     .update_alloc_free_order(update_alloc_free_order),
     .alloc_update_free_count(alloc_update_free_count),
+    .alloc_prepare          (alloc_prepare),
+    .alloc_commit           (alloc_commit),
+    .alloc_pick             (alloc_pick_q),
     .compute_valid          (compute_valid),
     .compute_base           (compute_base),
     .compute_order          (compute_order),

@@ -345,31 +345,50 @@ of a row cover the same leaves and are read and written as one row.
 An allocation takes the smallest order at or above the request that has a
 set summary bit, the first such word and the first set bit of that word, and
 splits the block down to the requested order, setting the upper half at every
-order it passes. Those orders have no set bit, so a split in a RAM writes its
-word without reading it. The steps are one cycle each: order, word, read (two
-cycles more where a RAM holds the bitmaps), first bit, and write back. The
-done pulse follows 5 cycles after the request in an allocator without RAM and
-7 cycles after it in the result allocator, and 2 cycles after it when no
-block is large enough.
+order it passes. Those orders have no set bit, so the word of a split order is
+written as its upper half alone, without being read. The steps are one cycle
+each: order, word, read (two cycles more where a RAM holds the bitmaps), first
+bit, prepare, and write back. The done pulse follows 6 cycles after the
+request in an allocator without RAM and 8 cycles after it in the result
+allocator, and 2 cycles after it when no block is large enough.
+
+The first-bit step registers the base of the block. In the prepare step every
+order takes its word address and bit position from bits of that base, and the
+new word of each order is registered with its address: the taken order's word
+with its block cleared, the upper half of a split order, and for the other
+order of a pair whose row is written, its own word unchanged. The flop orders
+are read at the base's row for this, and a RAM order that is taken keeps the
+word that the read step returned. The write-back step drives only these
+registers into the bitmaps, which keeps the state decode, the address select
+and the read of the words off the path into the bitmap flops. No free is in
+the pipeline during these two steps, so the prepared words need no
+forwarding.
 
 A free reads, for its own order and every order above it, the word that holds
 the buddy of the block's ancestor at that order, merges up to the first order
-whose buddy is taken, and writes the changed words back. Every allocation and
-every free changes exactly one bit of each word it writes. Flop bitmaps are
-read in the cycle in which the changed words are written back, one cycle after
-the free, or three cycles after it in the result allocator. The next free
-therefore sees the result, and frees of buddies back to back merge. In the
-result allocator a free issues its RAM reads in the cycle after it, and the
-words come back two cycles later. Each RAM bitmap holds its last write and
-forwards it to a read of the same word, which covers the one write that a read
-can miss. A write that meets a read is issued in the next cycle.
+whose buddy is taken, and registers the changed words in the write registers
+that an allocation's prepare step also loads. They are written back in the
+next cycle. Every allocation and every free changes exactly one bit of each
+word it writes. Flop bitmaps are read one cycle after the free, or three
+cycles after it in the result allocator, at a word address registered in the
+cycle before. A free one cycle behind another reads before the words of the
+first are written back, so it takes the registered word instead wherever the
+two address the same word (for a pair, the same row), and frees of buddies
+back to back merge. In the result allocator a free issues its RAM reads in the
+cycle after it, and the words come back two cycles later. Each RAM bitmap
+holds its last write and forwards it to a read of the same word, which covers
+the one write that a read can miss. A write that meets a read is issued in the
+next cycle.
 
 Free ready is high in every cycle in which no allocation runs, except in the
 result allocator in the cycle in which a RAM read is issued, so frees of
 orders 0 and 1 are taken every second cycle. A single-port RAM takes a read
 or a write in a cycle, and this spacing leaves a free cycle for every write.
-An allocation waits for every free in the pipeline and for the last RAM write,
-and a free is not presented while an allocation runs.
+An allocation waits for every free in the pipeline, including its write back,
+and for the last RAM write, and a free is not presented while an allocation
+runs. Ready is therefore low for two cycles after a free in an allocator
+without RAM and for four cycles in the result allocator, longer while a RAM
+write is held.
 
 ==========================  =====  ====================================================
 signal                      dir    meaning

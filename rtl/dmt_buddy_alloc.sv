@@ -123,6 +123,8 @@ module dmt_buddy_alloc
   logic         [          ORDERS-1:0]                bitmap_idle;
   logic         [          ORDERS-1:0]                bitmap_read_request;
   logic         [          ORDERS-1:0]                bitmap_write_request;
+  logic         [          ORDERS-1:0]                write_request;
+  logic         [          ORDERS-1:0]                write_request_q;
   logic         [          ORDERS-1:0][   WORD_W-1:0] bitmap_read_data;
   logic         [          ORDERS-1:0][WORDS_MAX-1:0] bitmap_summary;
   logic                                               init_done;
@@ -138,12 +140,18 @@ module dmt_buddy_alloc
   lpm_order_t                                         compute_order;
   logic         [          ORDERS-1:0]                compute_buddy_free;
   logic         [          ORDERS-1:0]                compute_write;
+  logic         [          ORDERS-1:0][   WORD_W-1:0] compute_word;
+  logic                                               free_write_q;
 
   // allocation
   alloc_state_e                                       alloc_state_q;
   lpm_order_t                                         alloc_order_q;
   lpm_order_t                                         alloc_pick_q;
   logic         [  WORD_ADDRESS_W-1:0]                alloc_word_q;
+  logic         [  WORD_ADDRESS_W-1:0]                pick_word_address;
+  logic                                               find_next;
+  logic                                               prepare_next;
+  logic         [       ADDRESS_W-1:0]                free_next_base;
   logic         [       ADDRESS_W-1:0]                alloc_base_q;
   logic                                               alloc_done_q;
   logic                                               alloc_ok_q;
@@ -188,7 +196,18 @@ module dmt_buddy_alloc
   assign compute_valid = free_valid_q[FREE_STAGES-1];
   assign compute_base = free_base_q[FREE_STAGES-1];
   assign compute_order = free_order_q[FREE_STAGES-1];
-  assign free_busy = free_valid_q != '0 || bitmap_idle != '1;
+  assign free_busy = free_valid_q != '0 || free_write_q || bitmap_idle != '1;
+
+  // write stage, shared with the commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_write_q    <= 1'b0;
+      write_request_q <= '0;
+    end else begin
+      free_write_q    <= compute_valid;
+      write_request_q <= write_request;
+    end
+  end
 
   // RAM reads must be two cycles apart, so no free is taken while one is issued
   assign free_ram_read = bitmap_read_request != '0;
@@ -251,15 +270,17 @@ module dmt_buddy_alloc
       alloc_prepare_q <= 1'b0;
       alloc_commit_q  <= 1'b0;
     end else begin
-      alloc_find_q <= (alloc_state_q == ALLOC_WORD && !HAS_RAM) || alloc_state_q == ALLOC_READ_WAIT;
-      alloc_prepare_q <= alloc_state_q == ALLOC_FIND;
+      alloc_find_q    <= find_next;
+      alloc_prepare_q <= prepare_next;
       alloc_commit_q <= alloc_state_q == ALLOC_PREPARE;
     end
   end
 
-  assign alloc_find    = alloc_find_q;
+  assign find_next = (alloc_state_q == ALLOC_WORD && !HAS_RAM) || alloc_state_q == ALLOC_READ_WAIT;
+  assign prepare_next = alloc_state_q == ALLOC_FIND;
+  assign alloc_find = alloc_find_q;
   assign alloc_prepare = alloc_prepare_q;
-  assign alloc_commit  = alloc_commit_q;
+  assign alloc_commit = alloc_commit_q;
 
   // orders taken and split by the commit
   always_ff @(posedge clk) begin
@@ -320,11 +341,20 @@ module dmt_buddy_alloc
       alloc_pick_q <= pick_order;
     end
     if (alloc_state_q == ALLOC_WORD) begin
-      alloc_word_q <= lowest_word(pick_summary);
+      alloc_word_q <= pick_word_address;
     end
     if (alloc_find) begin
       alloc_base_q <= pick_base;
     end
+  end
+
+  assign pick_word_address = lowest_word(pick_summary);
+
+  // the base of the free that reaches the last stage in the next cycle
+  if (FREE_STAGES > 1) begin : g_free_next
+    assign free_next_base = free_base_q[FREE_STAGES-2];
+  end else begin : g_free_next_input
+    assign free_next_base = update_alloc_free_base;
   end
 
   assign alloc_update_ready = init_done && alloc_state_q == ALLOC_IDLE && !free_busy;
@@ -353,6 +383,7 @@ module dmt_buddy_alloc
     localparam int unsigned WORDS = ((BITS - 1) >> SHIFT) + 1;
     localparam int unsigned BANK_ADDRESS_W = (WORDS > 1) ? $clog2(WORDS) : 1;
     localparam bit IN_RAM = order_in_ram(m);
+    localparam int unsigned PARTNER = pair_lower(m) ? m + 1 : pair_upper(m) ? m - 1 : m;
 
     logic [     ADDRESS_W-1:0] free_index;
     logic [BANK_ADDRESS_W-1:0] free_address;
@@ -362,53 +393,72 @@ module dmt_buddy_alloc
     logic [     ADDRESS_W-1:0] base_index;
     logic [BANK_ADDRESS_W-1:0] base_address;
     logic [   BIT_INDEX_W-1:0] base_position;
-    logic [BANK_ADDRESS_W-1:0] find_address;
     logic [        WORD_W-1:0] prepare_data;
-    logic [        WORD_W-1:0] prepared_data_q;
     logic [BANK_ADDRESS_W-1:0] read_address;
-    logic [BANK_ADDRESS_W-1:0] write_address;
-    logic [        WORD_W-1:0] write_data;
+    logic [BANK_ADDRESS_W-1:0] write_address_q;
+    logic [        WORD_W-1:0] write_data_q;
+    logic                      forward;
 
     // the block at this order that holds the freed block
     assign free_index = compute_base >> m;
     assign free_address = BANK_ADDRESS_W'(free_index >> SHIFT);
     assign free_position = BIT_INDEX_W'(free_index) & BIT_INDEX_W'((1 << SHIFT) - 1);
-    assign compute_buddy_free[m] = m < ORDER_MAX &&
-        bitmap_read_data[m][free_position^BIT_INDEX_W'(1)];
 
     // the block at this order that holds the allocated block
     assign base_index = alloc_base_q >> m;
     assign base_address = BANK_ADDRESS_W'(base_index >> SHIFT);
     assign base_position = BIT_INDEX_W'(base_index) & BIT_INDEX_W'((1 << SHIFT) - 1);
-    assign find_address = alloc_word_q[BANK_ADDRESS_W-1:0];
 
     if (IN_RAM) begin : g_ram_read
-      logic [ADDRESS_W-1:0] issue_index;
+      logic [     ADDRESS_W-1:0] issue_index;
+      logic [BANK_ADDRESS_W-1:0] find_address;
 
+      assign find_address = alloc_word_q[BANK_ADDRESS_W-1:0];
       assign issue_index = free_base_q[0] >> m;
       assign bitmap_read_request[m] = (alloc_state_q == ALLOC_READ && alloc_pick_q == lpm_order_t'(m)) ||
           (free_valid_q[0] && free_order_q[0] <= lpm_order_t'(m));
       assign read_address = (alloc_state_q == ALLOC_READ) ?
           find_address : BANK_ADDRESS_W'(issue_index >> SHIFT);
     end else begin : g_flop_read
-      // flops are read in the cycle that uses the word
+      logic [     ADDRESS_W-1:0] next_base;
+      logic [BANK_ADDRESS_W-1:0] read_address_q;
+
+      // Flops are read in the cycle that uses the word. The address is chosen
+      // a cycle ahead and registered, to keep its select off the read.
+      assign next_base = prepare_next ? pick_base : free_next_base;
+
+      always_ff @(posedge clk) begin
+        if (find_next) begin
+          read_address_q <= (alloc_state_q == ALLOC_WORD) ?
+              pick_word_address[BANK_ADDRESS_W-1:0] : alloc_word_q[BANK_ADDRESS_W-1:0];
+        end else begin
+          read_address_q <= BANK_ADDRESS_W'((next_base >> m) >> SHIFT);
+        end
+      end
+
       assign bitmap_read_request[m] = 1'b0;
-      assign read_address = alloc_find ? find_address : alloc_prepare ? base_address : free_address;
+      assign read_address = read_address_q;
     end
+
+    // The word in the write stage has not reached the bitmap, so a free right
+    // behind it takes that word instead. A pair writes both words of its row.
+    assign forward = (write_request_q[m] || write_request_q[PARTNER]) &&
+        write_address_q == free_address;
+    assign compute_word[m] = forward ? write_data_q : bitmap_read_data[m];
+    assign compute_buddy_free[m] = m < ORDER_MAX && compute_word[m][free_position^BIT_INDEX_W'(1)];
 
     // A free writes back one changed bit: the merged buddy or the freed block.
     assign free_changed = free_position ^ BIT_INDEX_W'(compute_write[m] && compute_buddy_free[m]);
 
     always_comb begin
-      free_data = bitmap_read_data[m];
+      free_data = compute_word[m];
       free_data[free_changed] = compute_write[m] && !compute_buddy_free[m];
     end
 
-    // The commit writes registered words only. The taken order clears its
-    // block in the word that the find step read (a RAM word is held since
-    // then). A split order has no free block, so its word is the upper half
-    // alone and is not read. Any other order keeps the word read here, which
-    // the pair needs when only its partner order is written.
+    // The taken order clears its block in the word that the find step read (a
+    // RAM word is held since then). A split order has no free block, so its
+    // word is the upper half alone and is not read. Any other order keeps the
+    // word read here, which a pair needs when only its partner order is written.
     always_comb begin
       prepare_data = bitmap_read_data[m];
       if (alloc_split_q[m]) begin
@@ -419,22 +469,24 @@ module dmt_buddy_alloc
       end
     end
 
+    // the bitmaps see registered writes only
+    assign write_request[m] = (alloc_prepare && (alloc_taken_q[m] || alloc_split_q[m])) ||
+        compute_write[m];
+
     always_ff @(posedge clk) begin
-      if (alloc_prepare) begin
-        prepared_data_q <= prepare_data;
+      if (alloc_prepare || compute_valid) begin
+        write_address_q <= alloc_prepare ? base_address : free_address;
+        write_data_q    <= alloc_prepare ? prepare_data : free_data;
       end
     end
 
-    assign bitmap_write_request[m] = (alloc_commit && (alloc_taken_q[m] || alloc_split_q[m])) ||
-        compute_write[m];
-    assign write_address = alloc_commit ? base_address : free_address;
-    assign write_data = alloc_commit ? prepared_data_q : free_data;
+    assign bitmap_write_request[m] = write_request_q[m];
 
     if (pair_lower(m)) begin : g_pair
-      logic [         WORDS-1:0] lower_summary;
-      logic [         WORDS-1:0] upper_summary;
-      logic [     WORDS_MAX-1:0] padded_lower_summary;
-      logic [     WORDS_MAX-1:0] padded_upper_summary;
+      logic [    WORDS-1:0] lower_summary;
+      logic [    WORDS-1:0] upper_summary;
+      logic [WORDS_MAX-1:0] padded_lower_summary;
+      logic [WORDS_MAX-1:0] padded_upper_summary;
 
       dmt_buddy_pair #(
           .LOWER_BITS(BITS),
@@ -445,11 +497,11 @@ module dmt_buddy_alloc
           .read_address       (read_address),
           .read_lower         (bitmap_read_data[m]),
           .read_upper         (bitmap_read_data[m+1]),
-          .write_address      (write_address),
+          .write_address      (write_address_q),
           .write_lower_request(bitmap_write_request[m]),
-          .write_lower        (write_data),
+          .write_lower        (write_data_q),
           .write_upper_request(bitmap_write_request[m+1]),
-          .write_upper        (g_order[m+1].write_data),
+          .write_upper        (g_order[m+1].write_data_q),
           .lower_summary      (lower_summary),
           .upper_summary      (upper_summary)
       );
@@ -472,7 +524,7 @@ module dmt_buddy_alloc
       logic [BANK_ADDRESS_W-1:0] unused_write_address;
 
       assign unused_read_address  = read_address;
-      assign unused_write_address = write_address;
+      assign unused_write_address = write_address_q;
 
     end else begin : g_single
       logic [    WORDS-1:0] summary;
@@ -491,8 +543,8 @@ module dmt_buddy_alloc
           .read_address (read_address),
           .read_data    (bitmap_read_data[m]),
           .write_request(bitmap_write_request[m]),
-          .write_address(write_address),
-          .write_data   (write_data),
+          .write_address(write_address_q),
+          .write_data   (write_data_q),
           .summary      (summary)
       );
 

@@ -27,7 +27,7 @@ module dmt_buddy_checker
 
     input logic [LPM_FREE_COUNT_W-1:0] alloc_update_free_count,
 
-    // the allocation steps that write, the free pipeline at its last stage,
+    // the allocation steps that write, the free pipeline from its last read,
     // and the bitmap ports
     input logic                                   alloc_prepare,
     input logic                                   alloc_commit,
@@ -35,6 +35,8 @@ module dmt_buddy_checker
     input logic                                   compute_valid,
     input logic       [ADDRESS_W-1:0]             compute_base,
     input lpm_order_t                             compute_order,
+    input logic       [   ORDERS-1:0][WORD_W-1:0] compute_word,
+    input logic                                   free_write,
     input logic       [   ORDERS-1:0][WORD_W-1:0] bitmap_read_data,
     input logic       [   ORDERS-1:0]             bitmap_read_request,
     input logic       [   ORDERS-1:0]             bitmap_write_request
@@ -47,6 +49,7 @@ module dmt_buddy_checker
   logic                              alloc_taken;
   logic                              own_block_set;
   logic       [          ORDERS-1:0] commit_orders;
+  logic                              taken_block_free;
 
   function automatic logic aligned(logic [ADDRESS_W-1:0] base, lpm_order_t order);
     return (base & ~({ADDRESS_W{1'b1}} << order)) == '0;
@@ -98,8 +101,7 @@ module dmt_buddy_checker
     own_block_set = 1'b0;
     for (int m = 0; m < ORDERS; m++) begin
       if (m >= int'(compute_order)) begin
-        own_block_set |=
-            bitmap_read_data[m][BIT_INDEX_W'((int'(compute_base)>>m)&(word_blocks(m)-1))];
+        own_block_set |= compute_word[m][BIT_INDEX_W'((int'(compute_base)>>m)&(word_blocks(m)-1))];
       end
     end
   end
@@ -108,6 +110,17 @@ module dmt_buddy_checker
   always_comb begin
     for (int m = 0; m < ORDERS; m++) begin
       commit_orders[m] = m >= int'(pending_order_q) && m <= int'(alloc_pick);
+    end
+  end
+
+  // the taken block in the word that the prepare step clears it in
+  always_comb begin
+    taken_block_free = 1'b0;
+    for (int m = 0; m < ORDERS; m++) begin
+      if (int'(alloc_pick) == m) begin
+        taken_block_free =
+            bitmap_read_data[m][BIT_INDEX_W'((int'(alloc_update_base)>>m)&(word_blocks(m)-1))];
+      end
     end
   end
 
@@ -171,19 +184,22 @@ module dmt_buddy_checker
   a_free_count :
   assert property (alloc_update_free_count == expected_count);
 
-  // The commit writes words prepared a cycle earlier without forwarding, so
-  // no free may be in the last stage during either step.
+  // The commit and a free share the write registers, and the prepare step
+  // reads without forwarding, so no free may be in its last two stages then.
   a_commit_after_prepare :
   assert property (alloc_commit |-> $past(alloc_prepare));
 
   a_no_free_in_allocation :
-  assert property (compute_valid |-> !alloc_prepare && !alloc_commit);
+  assert property (compute_valid || free_write |-> !alloc_prepare && !alloc_commit);
 
   a_commit_orders :
   assert property (alloc_commit |-> bitmap_write_request == commit_orders);
 
   a_write_owner :
-  assert property (!alloc_commit && !compute_valid |-> bitmap_write_request == '0);
+  assert property (!alloc_commit && !free_write |-> bitmap_write_request == '0);
+
+  a_taken_block_free :
+  assert property (alloc_prepare |-> taken_block_free);
 
   // a split order is written from the base alone, so its word must be empty
   for (genvar m = RAM_ORDERS; m < ORDERS; m++) begin : g_flop_order
@@ -211,7 +227,7 @@ module dmt_buddy_checker
   cover property (bitmap_read_request != '0 && compute_valid);
 
   c_free_merge :
-  cover property (compute_valid && $countones(bitmap_write_request) >= 3);
+  cover property (free_write && $countones(bitmap_write_request) >= 3);
 
 endmodule
 
@@ -239,6 +255,8 @@ bind dmt_buddy_alloc dmt_buddy_checker #(
     .compute_valid          (compute_valid),
     .compute_base           (compute_base),
     .compute_order          (compute_order),
+    .compute_word           (compute_word),
+    .free_write             (free_write_q),
     .bitmap_read_data       (bitmap_read_data),
     .bitmap_read_request    (bitmap_read_request),
     .bitmap_write_request   (bitmap_write_request)

@@ -397,7 +397,7 @@ module dmt_buddy_alloc
     logic [BANK_ADDRESS_W-1:0] read_address;
     logic [BANK_ADDRESS_W-1:0] write_address_q;
     logic [        WORD_W-1:0] write_data_q;
-    logic                      forward;
+    logic                      forward_q;
 
     // the block at this order that holds the freed block
     assign free_index = compute_base >> m;
@@ -442,9 +442,14 @@ module dmt_buddy_alloc
 
     // The word in the write stage has not reached the bitmap, so a free right
     // behind it takes that word instead. A pair writes both words of its row.
-    assign forward = (write_request_q[m] || write_request_q[PARTNER]) &&
-        write_address_q == free_address;
-    assign compute_word[m] = forward ? write_data_q : bitmap_read_data[m];
+    // The select is registered with the write, from the address of the free
+    // that comes next; a commit is never followed by a free in this stage.
+    always_ff @(posedge clk) begin
+      forward_q <= (compute_write[m] || compute_write[PARTNER]) &&
+          free_address == BANK_ADDRESS_W'((free_next_base >> m) >> SHIFT);
+    end
+
+    assign compute_word[m] = forward_q ? write_data_q : bitmap_read_data[m];
     assign compute_buddy_free[m] = m < ORDER_MAX && compute_word[m][free_position^BIT_INDEX_W'(1)];
 
     // A free writes back one changed bit: the merged buddy or the freed block.

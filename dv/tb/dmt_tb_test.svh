@@ -19,6 +19,11 @@ class dmt_test;
   logic [ACL_KEY_W-1:0] probe_masks[8];
   int probe_memories[8];
 
+  // ACL rules whose keys a forked loop presents while watching is set
+  bit watching;
+  dmt_rule watched[$];
+  logic [ACL_KEY_W-1:0] watched_masks[8];
+
   function new(virtual dmt_tb_if vif);
     this.vif = vif;
     env = new(vif);
@@ -124,6 +129,7 @@ class dmt_test;
       "commit_point": test_commit_point();
       "stash_overflow": test_stash_overflow();
       "reopen_acl": test_reopen_acl();
+      "acl_stash_full": test_acl_stash_full();
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -648,4 +654,9 @@ class dmt_test;
   extern function void pair_mates(int t, key_t key, int count, output key_t mates[$]);
   extern task test_stash_overflow();
   extern task test_reopen_acl();
+  extern function void acl_mates(int t, int mask_index, key_t base, int count,
+                                 output key_t mates[$]);
+  extern task watch_start();
+  extern task watch_settle();
+  extern task test_acl_stash_full();
 endclass

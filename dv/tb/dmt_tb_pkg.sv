@@ -23,5 +23,6 @@ package dmt_tb_pkg;
   `include "dmt_tb_tests_trie.svh"
   `include "dmt_tb_tests_directed.svh"
   `include "dmt_tb_tests_stash.svh"
+  `include "dmt_tb_tests_pressure.svh"
 
 endpackage

@@ -130,6 +130,7 @@ class dmt_test;
       "stash_overflow": test_stash_overflow();
       "reopen_acl": test_reopen_acl();
       "acl_stash_full": test_acl_stash_full();
+      "route_pressure": test_route_pressure();
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -659,4 +660,5 @@ class dmt_test;
   extern task watch_start();
   extern task watch_settle();
   extern task test_acl_stash_full();
+  extern task test_route_pressure();
 endclass

@@ -223,87 +223,147 @@ class dmt_pressure_tests extends dmt_trie_tests;
     probe(routes, 16);
   endtask
 
-  // (b) The only array of one node in level 3 (H, under 10.<5 + round>) goes away, so that the
-  // reserve block of one node is released after the walk of its bundle. The bundle behind it
-  // needs both free blocks of 256, one of which held the reserve block, and a third copy fails.
-  // H is placed with one of the two free blocks taken by a copy in its own bundle, so that it
-  // and its reserve block sit in the other one.
-  task race();
-    string ends[$] = '{"commit", "abort", "failed"};
-    int rounds = 6;
-    int free_rest = LPM_LEVEL_NODES - (ARRAYS + 1) * WIDE;
-    void'($value$plusargs("rounds=%d", rounds));
-    for (int round = 0; round < rounds; round++) begin
-      string ending = ends[round%3];
-      string what = $sformatf("race %0d (%s)", round, ending);
-      dmt_rule lone = ipv4(vrf, 32, {8'd10, 8'(ARRAYS + round), 8'($urandom()), 8'($urandom())});
-      dmt_rule copies[$];
+  // Singles (arrays of one node) of the level 2 nodes 11.0 to 11.7 in VRFs from 100 up. Every
+  // array above a single stays small, so that an operation on a single copies little before it
+  // reaches level 3.
+  task add_singles(int total, ref dmt_rule singles[$]);
+    logic [15:0] free[9];
+    for (int first = 0; first < total; first += 128) begin
       dmt_command operations[$];
       dmt_command closing;
-      dmt_command opening;
-      dmt_command race_operations[$];
-      dmt_command race_closing;
-      logic [15:0] free_before[9];
-      logic [15:0] free_after[9];
-      bit third = round % 2 == 0;
-      dmt_rule first = new_child(round % ARRAYS);
-      idle_free({what, " before"}, free_before);
+      dmt_rule added[$];
+      for (int i = first; i < first + 128 && i < total; i++)
+        added.push_back(ipv4(100 + i / 8, 32, {8'd11, 8'(i % 8), 8'($urandom()), 8'($urandom())}));
+      add_all(added, operations);
+      bundle(operations, OP_BUNDLE_COMMIT, closing);
+      expect_all_ok(operations, closing, $sformatf("singles %0d to %0d", first, first +
+                                                   added.size() - 1));
+      foreach (added[k]) singles.push_back(added[k]);
+      idle_free($sformatf("singles=%0d", singles.size()), free);
+      probe(added, 4);
+    end
+  endtask
 
-      // H and a copy, and the end that removes H again with an OPEN right behind it
+  // a second child for a single, which then needs a block of two nodes
+  function dmt_rule second_child(dmt_rule single);
+    logic [63:0] prefix = single.prefix;
+    prefix[47:40] = ~prefix[47:40];
+    return ipv4(single.vrf, 32, prefix[63:32]);
+  endfunction
+
+  // (b) Level 3 is filled to its last node with arrays of one node (singles) beside the only
+  // array of two nodes and its reserve block. When the bundle that removes the last array of two
+  // ends, its two blocks are the only free space, one freed by the walk and the other, the
+  // reserve block, released after it. The first operation behind the OPEN that waits for that
+  // end grows a single to two nodes, which needs both blocks, and so fits only once the release
+  // is done. A second single grown in the same bundle finds no block. From round 7 on, the first
+  // operation is sent 2 cycles later each round after the OPEN completes.
+  task race();
+    string ends[$] = '{"commit", "abort", "failed"};
+    int rounds = 22;
+    int free_rest = LPM_LEVEL_NODES - (ARRAYS + 1) * WIDE;
+    dmt_rule pair[$];
+    dmt_rule singles[$];
+    dmt_rule grown;
+    dmt_command operations[$];
+    dmt_command closing;
+    logic [15:0] free[9];
+    void'($value$plusargs("rounds=%d", rounds));
+
+    // the array of two under 10.<ARRAYS>, then singles up to the last free node
+    pair.push_back(ipv4(vrf, 32, {8'd10, 8'(ARRAYS), 16'h0100}));
+    pair.push_back(ipv4(vrf, 32, {8'd10, 8'(ARRAYS), 16'h0200}));
+    add_all(pair, operations);
+    bundle(operations, OP_BUNDLE_COMMIT, closing);
+    expect_all_ok(operations, closing, "race, the array of two");
+    idle_free("race with the array of two", free);
+    if (int'(free[3]) != free_rest - 4)
+      dmt_report::error($sformatf("level 3 has %0d free nodes with the array of two, %0d intended",
+                                  free[3], free_rest - 4));
+    add_singles(free_rest - 5, singles);
+    idle_free("race with level 3 full", free);
+    if (free[3] != 0)
+      dmt_report::error($sformatf("level 3 has %0d free nodes with %0d singles, 0 intended",
+                                  free[3], singles.size()));
+    singles.shuffle();
+
+    for (int round = 0; round < rounds; round++) begin
+      string ending = round == 0 || round % 3 == 0 ? "commit" : ends[round%3];
+      string what = $sformatf("race %0d (%s)", round, ending);
+      dmt_rule first = second_child(singles[0]);
+      dmt_rule second = second_child(singles[1]);
+      dmt_command removing[$];
+      dmt_command opening;
+      dmt_command race_first;
+      dmt_command race_second;
+      dmt_command race_closing;
+      dmt_rule touched[$];
+
+      // a grown single committed, which the removing bundle shrinks again
+      if (ending == "commit" && round > 0) begin
+        grown = second_child(singles[2]);
+        operations.delete();
+        operations.push_back(test.make_route_add(grown));
+        bundle(operations, OP_BUNDLE_COMMIT, closing);
+        expect_all_ok(operations, closing, {what, ", a single grown to two"});
+      end
+      idle_free({what, " before"}, free);
+
+      // the bundle that removes the last array of two, and the OPEN right behind its end
       void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
-      operation(test.make_route_add(first), STATUS_OK, {what, ", copy"});
-      operation(test.make_route_add(lone), STATUS_OK, {what, ", H"});
-      level3_settled(free_rest - WIDE - 2, {what, ", copy and H"});
       case (ending)
         "commit": begin
-          closing = test.send(test.make_control(OP_BUNDLE_COMMIT), 1'b1);
-          test.wait_commands();
-          test.expect_status(closing, STATUS_OK, {what, ", commit of H"});
-          members[round%ARRAYS].push_back(first);
-          idle_free({what, " with H"}, free_after);
-          void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
-          operations.push_back(test.send(test.make_route_delete(lone), 1'b1));
+          if (round == 0)
+            foreach (pair[i]) removing.push_back(test.send(test.make_route_delete(pair[i]), 1'b1));
+          else removing.push_back(test.send(test.make_route_delete(grown), 1'b1));
           closing = test.send(test.make_control(OP_BUNDLE_COMMIT), 1'b1);
         end
-        "abort": closing = test.send(test.make_control(OP_BUNDLE_ABORT), 1'b1);
+        "abort": begin
+          removing.push_back(test.send(test.make_route_add(second_child(singles[2])), 1'b1));
+          closing = test.send(test.make_control(OP_BUNDLE_ABORT), 1'b1);
+        end
         default: begin
-          operations.push_back(test.send(test.make_route_delete(ipv4(vrf, 32, 32'h0b00_0000)),
-                                         1'b1));
+          removing.push_back(test.send(test.make_route_add(second_child(singles[2])), 1'b1));
+          removing.push_back(test.send(test.make_route_delete(ipv4(vrf, 32, 32'h0b00_0000)),
+                                       1'b1));
           closing = test.send(test.make_control(OP_BUNDLE_COMMIT), 1'b1);
         end
       endcase
       opening = test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1);
-      for (int k = 0; k < (third ? 3 : 2); k++) begin
-        copies.push_back(new_child((round + 1 + k) % ARRAYS));
-        race_operations.push_back(test.send(test.make_route_add(copies[k]), 1'b1));
+      if (round >= 7) begin
+        test.wait_command(opening);
+        test.cycles(2 * (round - 7));
       end
-      race_closing = test.send(test.make_control(third ? OP_BUNDLE_ABORT : OP_BUNDLE_COMMIT),
-                               1'b1);
+      race_first = test.send(test.make_route_add(first), 1'b1);
+      test.wait_command(race_first);
+      level3_settled(0, {what, ", first single grown"});
+      race_second = test.make_route_add(second);
+      operation(race_second, STATUS_NO_RESOURCES, {what, ", second single grown"});
+      race_closing = test.send(test.make_control(OP_BUNDLE_ABORT), 1'b1);
       test.wait_commands();
 
-      test.expect_status(closing, ending == "commit" ? STATUS_OK : (ending == "abort" ? STATUS_OK :
-                         STATUS_BUNDLE_FAILED), {what, ", end of the bundle that removes H"});
-      foreach (operations[i])
-        test.expect_status(operations[i], ending == "failed" ? STATUS_NOT_FOUND : STATUS_OK, {
-                           what, ", operation that removes H"});
+      foreach (removing[i])
+        test.expect_status(removing[i], ending == "failed" && i == 1 ? STATUS_NOT_FOUND : STATUS_OK, {
+                           what, ", operation of the removing bundle"});
+      test.expect_status(closing, ending == "failed" ? STATUS_BUNDLE_FAILED : STATUS_OK, {
+                         what, ", end of the removing bundle"});
       test.expect_status(opening, STATUS_OK, {what, ", OPEN behind it"});
-      foreach (race_operations[k])
-        test.expect_status(race_operations[k], k < 2 ? STATUS_OK : STATUS_NO_RESOURCES,
-                           $sformatf("%s, copy %0d behind the release", what, k));
-      test.expect_status(race_closing, STATUS_OK, {what, ", end of the bundle behind"});
-      $display(
-          "MEASURE route_pressure %s end=%0d open=%0d first_copy=%0d..%0d second_copy=%0d..%0d",
-          what, closing.completion_cycle, opening.completion_cycle,
-          race_operations[0].last_cycle, race_operations[0].completion_cycle,
-          race_operations[1].last_cycle, race_operations[1].completion_cycle);
-      if (!third)
-        for (int k = 0; k < 2; k++) members[(round + 1 + k) % ARRAYS].push_back(copies[k]);
-      idle_free({what, " after"}, free_after);
-      if (int'(free_after[3]) != free_rest)
-        dmt_report::error($sformatf("%s: level 3 has %0d free nodes after the race, %0d before",
-                                    what, free_after[3], free_rest));
-      probe(copies, 12);
-      probe(members[round % ARRAYS], 8);
+      test.expect_status(race_first, STATUS_OK, {what, ", first single grown behind the release"});
+      test.expect_status(race_closing, STATUS_OK, {what, ", abort of the bundle behind"});
+      $display("MEASURE route_pressure %s end=%0d open=%0d first_operation=%0d..%0d", what,
+               closing.completion_cycle, opening.completion_cycle, race_first.last_cycle,
+               race_first.completion_cycle);
+      idle_free({what, " after"}, free);
+      if (free[3] != 4)
+        dmt_report::error($sformatf("%s: level 3 has %0d free nodes after the race, 4 intended",
+                                    what, free[3]));
+      touched.delete();
+      touched.push_back(first);
+      touched.push_back(second);
+      for (int i = 0; i < 3; i++) touched.push_back(singles[i]);
+      probe(touched, 12);
+      probe(pair, 4);
+      singles.shuffle();
     end
   endtask
   // (c) The two free blocks of 256 filled with arrays of one node (singles, one level 2 node

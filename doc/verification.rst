@@ -87,7 +87,10 @@ next OPEN within 2N + 256 cycles               top_reopen, top_reopen_acl, top_t
 route table free space and the delete reserve  top_trie_level_full, top_trie_grow_abort,
                                                top_trie_all_roots,
                                                top_trie_failed_first_order,
-                                               top_trie_shrink_regrow and top_trie_history
+                                               top_route_pressure_edge,
+                                               top_route_pressure_race,
+                                               top_trie_shrink_regrow, top_trie_history
+                                               and top_route_pressure_fragment
                                                (``dv/tests_long.list``)
 one key every second cycle with no drop        top_full_rate
 overrun of keys closer than two cycles         top_overrun, top_counters
@@ -113,6 +116,11 @@ delete and re-add of one key in a bundle           top_delete_readd, top_route_m
 add then delete of one key in a bundle             top_delete_readd                          ``bundle_edit.add_then_delete``
 insert whose kick chain overflows the stash        top_stash_overflow                        ``stash.exact_full``,
                                                                                              ``exact_add.full_below_limit``
+ACL add with its buckets and the stash full        top_acl_stash_full                        ``stash.acl_full``
+third copy of a route array with two blocks free   top_route_pressure_edge                   ``status.no_resources``
+delete on the reserve block, and one past it       top_route_pressure_edge
+bundle behind the release of a reserve block       top_route_pressure_race
+copy that needs a block larger than any free one   top_route_pressure_fragment
 removal of a covering prefix                       top_route_cover                           ``route_delete.covering``
 removal of the default route                       top_route_cover                           ``route_delete.default``
 abort after a trie copy has been half written      top_route_mix, top_trie_grow_abort        ``route_abort.behind_operation``,
@@ -125,6 +133,98 @@ OPEN or layout command during a walk               top_layout, top_sweep_reopen
 reset in a cuckoo move, walk, transfer or copy     top_reset_walks, top_reset_walks_cuckoo
 INT_STATUS event and clear in one cycle            top_registers
 =================================================  ========================================  ===================================
+
+ACL stash
+---------
+
+``top_acl_stash_full`` gives mask 0 of table 1 memories 0 and 1 and mask 1
+memory 2, and builds rules from the bucket hash so that the rules of each
+mask share one candidate bucket in each of its memories. Eight rules fill
+both buckets of mask 0 and four the bucket of mask 1, and every later rule
+of either group goes to the stash they share. The model places each add by
+the rule of the specification and names the add that finds no way and no
+stash slot, which must complete TABLE_FULL. A delete of a committed stash
+rule in the same bundle does not free its slot, because the committed set
+still holds the rule until the sweep. Keys of every rule are presented
+before, during and after each bundle. ``STASH_USED(1)`` is compared with
+the model at rest and read at 16 inside the bundle that fills it.
+
+Route table pressure
+--------------------
+
+The ``top_route_pressure_*`` rows fill level 3 of the route table with five
+child arrays of 140 children, each in a block of 256 nodes. Each array is
+grown in bundles through every block size, one new block per bundle, so
+that a free block of the next size exists wherever the earlier blocks were
+placed. At rest level 3 then holds only blocks of 256 and has 512 nodes
+free, which are two aligned blocks of 256. An operation that needs such a
+block therefore fails with NO_RESOURCES exactly when the free count is
+below 256, and this is what the rows predict. The other memories keep far
+more free space than any bundle of these rows needs. Every free count is
+compared at rest with the count derived from the committed routes, and
+``LPM_FREE_NODES(3)`` is read inside a bundle once a later command has
+started.
+
+=========  ==========================================================================
+part       bundles and the outcome required
+=========  ==========================================================================
+edge       Adds into three arrays: two copies fit and the third fails. A delete and
+           re-add in three arrays: two deletes take the free blocks, the third the
+           reserve block, and each re-add is edited in place. Four deletes: the fourth
+           fails. Two copies that fill level 3 and commit.
+race       An array of two nodes and its reserve block are added, and arrays of one node
+           (singles, in VRFs 100 and up so that the arrays above them stay small) fill
+           the rest of level 3. A commit, an abort or a failed bundle then removes the
+           last array of two, with an OPEN right behind its end. The first operation
+           behind the OPEN grows a single to two nodes, which needs both free blocks of
+           two, one of them the reserve block released after the walk or the rollback,
+           and must complete OK. A second single grown in the same bundle must fail.
+           From round 7 the first operation is delayed by 2 more cycles each round.
+fragment   Single-child arrays fill level 3 (free count 0), and every other one is
+           deleted to leave 255 free nodes in blocks of one. A copy then fails. With
+           256 nodes free the outcome is left open (see below). With every single gone
+           two copies fit.
+=========  ==========================================================================
+
+The specification does not fix which free block an allocation takes, so
+where the remaining single-node arrays sit is unknown. A copy of 256 nodes
+with 256 nodes free in blocks of one can therefore complete OK or
+NO_RESOURCES, and ``top_route_pressure_fragment`` accepts either and
+prints the outcome. The rows also take it that an aligned range whose nodes
+are all free can be handed out as one block.
+
+``top_route_pressure_race`` checks the outcome of the allocation behind the
+release and the counts after it. It has not been run on a design that
+allocates before the release is done, so it is not shown to fail on one.
+``top_route_pressure_fragment`` runs from ``dv/tests_long.list``, because it
+takes some 300,000 cycles.
+
+Open points of the specification
+--------------------------------
+
+The interface specification leaves the following open, so no row checks
+them:
+
+* The cycle in which a packet's execution of table t is counted in
+  ``LOOKUP_COUNT(t)``, ``HIT_COUNT(t)`` and ``MISS_COUNT(t)``. The rule for
+  counter reads names a key or a result seen at its port, but a table is
+  executed inside the pipeline, and no counter counts accepted keys. The
+  specification should tie the count to a port event, for example the
+  second cycle after the packet's result is at the port, as for
+  ``RESULT_COUNT``. It should also say whether the three counters of one
+  table move in the same cycle, so that ``LOOKUP_COUNT(t)`` equals
+  ``HIT_COUNT(t) + MISS_COUNT(t)`` in every read. ``top_counters`` therefore
+  accepts any count between the packets that have left and those that have
+  entered.
+* When the slot of a deleted ACL rule is free again. The exact-match tables
+  keep it until the sweep after the commit, and ``top_acl_stash_full`` takes
+  the same for a committed ACL rule, whose slot the committed set still
+  holds. For a rule added and deleted in one bundle the model stops
+  predicting placement until the table is empty.
+* Which free block of a size a route memory hands out, and whether free
+  neighbours merge into the larger aligned block. Without these, an
+  operation that needs a block larger than the free blocks left by deletes
+  has no fixed outcome unless the free count decides it.
 
 Coverage
 --------
@@ -193,7 +293,7 @@ bin                                     reached by
 ``stash.exact_full``                    top_stash_overflow
 ``stash.acl_empty``                     top_commit_timing, top_delete_readd, top_failed_bundles
 ``stash.acl_used``                      top_acl_layout
-``stash.acl_full``                      planned: a row that fills the ACL stash
+``stash.acl_full``                      top_acl_stash_full
 ``acl_winner.single``                   top_acl, top_acl_mix, top_acl_capacity
 ``acl_winner.priority``                 top_acl, top_acl_mix
 ``acl_winner.rule_id``                  top_acl, top_acl_mix

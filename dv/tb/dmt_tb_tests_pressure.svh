@@ -1,12 +1,6 @@
-// Level 3 of the route table filled with wide arrays whose blocks are all 256 nodes, so that
-// its free space at rest is whole aligned blocks of 256 and the outcome of an operation that
-// needs such a block follows from the free count alone, wherever the blocks were placed.
-//
-// Each array is the child array of the level 2 node 10.<array> of one VRF, holding one IPv4
-// /32 route per child. An array is grown in bundles through every block size, one new block
-// per bundle, so that while five arrays are built a free block of the next size always exists.
-// At rest the memory then holds five arrays and the reserve block of 256, and 512 nodes are
-// free: two copies of an array fit and a third does not.
+// Where a route memory places a block is left open, so these tests keep every block of level 3
+// at 256 nodes at rest, except where stated. Its free space is then whole aligned blocks of 256,
+// and whether an operation that needs one fits follows from the free count alone.
 class dmt_pressure_tests extends dmt_trie_tests;
   localparam int ARRAYS = 5;
   localparam int CHILDREN = 140;
@@ -113,7 +107,8 @@ class dmt_pressure_tests extends dmt_trie_tests;
     test.expect_status(command, status, what);
   endtask
 
-  // the five wide arrays, each grown through blocks of 1 to 256 nodes
+  // Five arrays of 10.<array>, each grown one block size per bundle, so that a free block of
+  // the next size exists wherever the smaller ones were placed. Level 3 then keeps 512 nodes.
   task build();
     int sizes[$] = '{1, 2, 4, 8, 16, 32, 64, 128, CHILDREN};
     logic [15:0] free[9];
@@ -137,7 +132,7 @@ class dmt_pressure_tests extends dmt_trie_tests;
                                   free[3], LPM_LEVEL_NODES - (ARRAYS + 1) * WIDE));
   endtask
 
-  // (a) bundles at the edge: two copies fit, the third add fails, deletes fall back on the
+  // bundles at the edge: two copies fit, the third add fails, deletes fall back on the
   // reserve block once, and a fourth copy fails even for a delete
   task edge_bundles();
     int free_rest = LPM_LEVEL_NODES - (ARRAYS + 1) * WIDE;
@@ -251,7 +246,7 @@ class dmt_pressure_tests extends dmt_trie_tests;
     return ipv4(single.vrf, 32, prefix[63:32]);
   endfunction
 
-  // (b) Level 3 is filled to its last node with arrays of one node (singles) beside the only
+  // Level 3 is filled to its last node with arrays of one node (singles) beside the only
   // array of two nodes and its reserve block. When the bundle that removes the last array of two
   // ends, its two blocks are the only free space, one freed by the walk and the other, the
   // reserve block, released after it. The first operation behind the OPEN that waits for that
@@ -366,7 +361,7 @@ class dmt_pressure_tests extends dmt_trie_tests;
       singles.shuffle();
     end
   endtask
-  // (c) The two free blocks of 256 filled with arrays of one node (singles, one level 2 node
+  // The two free blocks of 256 filled with arrays of one node (singles, one level 2 node
   // 11.x or 12.x each), then every other single deleted. Where the remaining singles sit is
   // left open by the specification, so an add that needs a block of 256 is predicted only where
   // the free count decides it: below 256 it must fail, and with every single gone it must fit.

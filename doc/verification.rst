@@ -89,8 +89,8 @@ route table free space and the delete reserve  top_trie_level_full, top_trie_gro
                                                top_trie_failed_first_order,
                                                top_route_pressure_edge,
                                                top_route_pressure_race,
-                                               top_trie_shrink_regrow, top_trie_history
-                                               and top_route_pressure_fragment
+                                               top_route_pressure_fragment,
+                                               top_trie_shrink_regrow and top_trie_history
                                                (``dv/tests_long.list``)
 one key every second cycle with no drop        top_full_rate
 overrun of keys closer than two cycles         top_overrun, top_counters
@@ -196,8 +196,6 @@ are all free can be handed out as one block.
 ``top_route_pressure_race`` checks the outcome of the allocation behind the
 release and the counts after it. It has not been run on a design that
 allocates before the release is done, so it is not shown to fail on one.
-``top_route_pressure_fragment`` runs from ``dv/tests_long.list``, because it
-takes some 300,000 cycles.
 
 Open points of the specification
 --------------------------------

@@ -402,7 +402,8 @@ Each ACL table has 16 memories of 1,024 slots (256 buckets of 4 ways) and a
 none (after reset, by none). An ACL add places the rule in the candidate
 bucket with the most free ways among the memories its mask owns (ties: lowest
 memory index), then in the stash, and fails with TABLE_FULL otherwise. Rules
-never move. With a single memory a mask holds far fewer rules than 1,024
+never move. A deleted rule keeps its way or stash slot until the sweep after
+its commit. With a single memory a mask holds far fewer rules than 1,024
 before its bucket overflows. Software should give every mask that holds rules
 at least two memories and keep each mask below about 80% of its memories'
 slots.
@@ -412,7 +413,12 @@ Route table
 
 The route table has 512 roots (256 VRFs by two families), 1,024 trie nodes at
 level 0, 2,048 at each of levels 1 to 7, and 16,384 results. Each memory hands
-out blocks of 2^k nodes or results aligned to their size. The children of a
+out blocks of 2^k nodes or results aligned to their size, as a buddy system:
+a request of order k takes the lowest-addressed free block of the smallest
+order at or above k that has one, and splits it down to k, keeping its lower
+part; a freed block merges with its buddy while the buddy is free. A request
+therefore fails only when no free block of order k or above exists, even if
+enough smaller blocks are free. The children of a
 node form one child array and the routes of a node one result array, each in
 the smallest block that holds it (1 to 256 nodes, 1 to 512 results). A level 0
 array is one node.

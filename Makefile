@@ -41,10 +41,12 @@ COVERAGE_TESTS ?= top_* regs_header
 #   top_acl_capacity_spread, left out to keep CI within its time; whether they reach lines or
 #   top_trie_level_full,   branches that the other rows miss was not measured
 #   top_trie_all_roots,
-#   top_trie_reopen
+#   top_trie_reopen,
+#   top_route_pressure_race,
+#   top_route_pressure_fragment
 COVERAGE_SKIP ?= top_fill_t4 top_reset_x top_random_traffic_x top_churn top_layout \
 	top_route_reopen top_reopen top_reopen_acl top_acl_capacity_spread top_trie_level_full \
-	top_trie_all_roots top_trie_reopen
+	top_trie_all_roots top_trie_reopen top_route_pressure_race top_route_pressure_fragment
 # the coverage counters make a test up to twice as slow as in make test
 COVERAGE_TIMEOUT ?= 1200
 

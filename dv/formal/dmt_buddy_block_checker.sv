@@ -14,7 +14,7 @@ module dmt_buddy_block_checker
     input logic                       grant,
     input logic                       pending,
     input logic                       running,
-    input logic                       free_previous,
+    input logic                       free_recent,
     input logic                       ready,
     input logic                       free_ready,
     input logic                       grant_aligned,
@@ -24,6 +24,7 @@ module dmt_buddy_block_checker
     input logic       [ADDRESS_W-1:0] expect_base,
     input logic       [ADDRESS_W-1:0] base,
     input logic                       count_ok,
+    input logic                       done_on_time,
     input logic                       everything_free,
     input lpm_order_t                 pending_order
 );
@@ -41,6 +42,9 @@ module dmt_buddy_block_checker
   // verilator lint_off SYNCASYNCNET
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
+
+  // done latency of an allocator without RAM
+  localparam int unsigned GRANT_CYCLES = 6;
 
   a_grant_aligned :
   assert property (grant |-> grant_aligned)
@@ -71,16 +75,24 @@ module dmt_buddy_block_checker
   else fail("a_done_pending");
 
   a_done_in_time :
-  assert property (request |-> ##[1:LPM_ALLOC_CYCLES] done)
+  assert property (request |-> ##[1:GRANT_CYCLES] done)
   else fail("a_done_in_time");
+
+  a_done_latency :
+  assert property (done |-> done_on_time)
+  else fail("a_done_latency");
 
   a_ready_idle :
   assert property (ready |-> !running)
   else fail("a_ready_idle");
 
   a_ready_returns :
-  assert property (!running && !free_previous |-> ready && free_ready)
+  assert property (!running && !free_recent |-> ready)
   else fail("a_ready_returns");
+
+  a_free_ready_returns :
+  assert property (!running |-> free_ready)
+  else fail("a_free_ready_returns");
 
 endmodule
 
@@ -96,7 +108,7 @@ bind dmt_buddy_block_env dmt_buddy_block_checker #(
     .grant          (grant),
     .pending        (pending_q),
     .running        (alloc_running),
-    .free_previous  (free_previous_q),
+    .free_recent    (free_recent),
     .ready          (alloc_update_ready),
     .free_ready     (alloc_update_free_ready),
     .grant_aligned  (grant_aligned),
@@ -106,6 +118,7 @@ bind dmt_buddy_block_env dmt_buddy_block_checker #(
     .expect_base    (expect_base),
     .base           (alloc_update_base),
     .count_ok       (count_ok),
+    .done_on_time   (done_on_time),
     .everything_free(everything_free),
     .pending_order  (pending_order_q)
 );

@@ -19,6 +19,13 @@ module dmt_buddy_block_env
 
   localparam int unsigned WAIT_W = $clog2(LPM_ALLOC_CYCLES + 1);
 
+  // done latency of an allocator without RAM
+  localparam int unsigned GRANT_CYCLES = 6;
+  localparam int unsigned REFUSE_CYCLES = 2;
+
+  // A free keeps ready low until it is written back, two cycles after it.
+  localparam int unsigned FREE_WRITE_CYCLES = 2;
+
   // allocator
   logic                                          alloc_update_ready;
   logic                                          update_alloc_request;
@@ -36,7 +43,8 @@ module dmt_buddy_block_env
   logic                                          pending_q;
   lpm_order_t                                    pending_order_q;
   logic       [          WAIT_W-1:0]             wait_q;
-  logic                                          free_previous_q;
+  logic       [FREE_WRITE_CYCLES-1:0]             freed_q;
+  logic                                          free_recent;
   logic                                          alloc_running;
   logic                                          request_legal;
   logic                                          free_legal;
@@ -54,6 +62,7 @@ module dmt_buddy_block_env
   logic                                          grant_in_free;
   logic                                          fail_allowed;
   logic                                          count_ok;
+  logic                                          done_on_time;
   logic                                          everything_free;
   logic                                          granted_q;
 
@@ -148,14 +157,15 @@ module dmt_buddy_block_env
   assign update_alloc_free_order = env_free_order;
 
   assign grant = alloc_update_done && alloc_update_ok && pending_q;
+  assign free_recent = freed_q != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q       <= 1'b0;
       wait_q          <= '0;
-      free_previous_q <= 1'b0;
+      freed_q         <= '0;
     end else begin
-      free_previous_q <= update_alloc_free;
+      freed_q         <= FREE_WRITE_CYCLES'({freed_q, update_alloc_free});
       if (update_alloc_request) begin
         pending_q <= 1'b1;
         wait_q    <= '0;
@@ -202,6 +212,8 @@ module dmt_buddy_block_env
   assign grant_in_free = block_free[pending_order_q][alloc_update_base>>pending_order_q];
   assign fail_allowed = block_free[pending_order_q] == '0;
 
+  assign done_on_time = wait_q == WAIT_W'((alloc_update_ok ? GRANT_CYCLES : REFUSE_CYCLES) - 1);
+
   // An allocation counts from its done pulse and a free from the next cycle.
   assign count_ok = alloc_update_free_count ==
       free_leaves - (grant ? LPM_FREE_COUNT_W'(1) << pending_order_q : '0);
@@ -222,10 +234,11 @@ module dmt_buddy_block_env
       a_done_pending : assert (!alloc_update_done || pending_q);
       a_ok_with_done : assert (!alloc_update_ok || alloc_update_done);
       a_done_in_time :
-      assert (!pending_q || alloc_update_done || wait_q < WAIT_W'(LPM_ALLOC_CYCLES - 1));
+      assert (!pending_q || alloc_update_done || wait_q < WAIT_W'(GRANT_CYCLES - 1));
+      a_done_latency : assert (!alloc_update_done || done_on_time);
       a_ready_idle : assert (!alloc_update_ready || !alloc_running);
-      a_ready_returns :
-      assert (alloc_running || free_previous_q || (alloc_update_ready && alloc_update_free_ready));
+      a_ready_returns : assert (alloc_running || free_recent || alloc_update_ready);
+      a_free_ready_returns : assert (alloc_running || alloc_update_free_ready);
     end
   end
 
@@ -239,9 +252,8 @@ module dmt_buddy_block_env
   localparam int unsigned WORD_W = 64;
   localparam int unsigned CODE_W = 2;
 
-  logic                                   freed_valid_q;
-  logic       [ADDRESS_W-1:0]             freed_base_q;
-  lpm_order_t                             freed_order_q;
+  logic       [FREE_WRITE_CYCLES-1:0][ADDRESS_W-1:0] freed_base_q;
+  lpm_order_t [FREE_WRITE_CYCLES-1:0]             freed_order_q;
   logic       [   ORDERS-1:0]             words_any_q;
   logic       [   ORDERS-1:0][LEAVES-1:0] word_taken;
   logic       [   ORDERS-1:0][LEAVES-1:0] word_expect;
@@ -250,6 +262,9 @@ module dmt_buddy_block_env
   logic                                   shadow_disjoint;
   logic                                   words_ok;
   logic                                   summaries_ok;
+  logic       [   ORDERS-1:0]             write_clean;
+  logic       [   ORDERS-1:0]             write_forward;
+  logic                                   write_in_use;
 
   function automatic logic [ORDERS-1:0][LEAVES-1:0] maximal(logic [ORDERS-1:0][LEAVES-1:0] taken);
     logic [LEAVES-1:0] free;
@@ -278,17 +293,9 @@ module dmt_buddy_block_env
     return result;
   endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      freed_valid_q <= '0;
-    end else begin
-      freed_valid_q <= update_alloc_free;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    freed_base_q  <= update_alloc_free_base;
-    freed_order_q <= update_alloc_free_order;
+    freed_base_q  <= {freed_base_q, update_alloc_free_base};
+    freed_order_q <= {freed_order_q, update_alloc_free_order};
     for (int m = 0; m < ORDERS; m++) begin
       words_any_q[m] <= stored[m] != '0;
     end
@@ -296,8 +303,13 @@ module dmt_buddy_block_env
 
   always_comb begin
     word_taken = taken_q;
-    if (freed_valid_q) begin
-      word_taken[freed_order_q][freed_base_q>>freed_order_q] = 1'b1;
+    for (int s = 0; s < FREE_WRITE_CYCLES; s++) begin
+      if (freed_q[s]) begin
+        word_taken[freed_order_q[s]][freed_base_q[s]>>freed_order_q[s]] = 1'b1;
+      end
+    end
+    if (grant) begin
+      word_taken[pending_order_q][alloc_update_base>>pending_order_q] = 1'b1;
     end
   end
 
@@ -307,6 +319,8 @@ module dmt_buddy_block_env
   // block of the upper order, and an order left over has a bitmap of its own.
   for (genvar m = 0; m < ORDERS; m++) begin : g_stored
     localparam int unsigned BITS = LEAVES >> m;
+
+    assign write_forward[m] = u_alloc.g_order[m].forward_q;
 
     if (m % 2 == 0 && m < ORDER_MAX) begin : g_pair
       localparam int unsigned CODES = (BITS / 2 < WORD_W / CODE_W) ? BITS / 2 : WORD_W / CODE_W;
@@ -326,6 +340,22 @@ module dmt_buddy_block_env
       assign stored_summary[m]   = u_alloc.g_order[m].g_pair.u_pair.lower_summary_q != '0;
       assign stored_summary[m+1] = u_alloc.g_order[m].g_pair.u_pair.upper_summary_q != '0;
 
+      // The summaries are taken from the write registers, not from the codes,
+      // so these must hold words that a code can store.
+      always_comb begin
+        logic [WORD_W-1:0] lower;
+        logic [WORD_W-1:0] upper;
+        lower = u_alloc.g_order[m].write_data_q;
+        upper = u_alloc.g_order[m+1].write_data_q;
+        write_clean[m] = (lower >> (2 * CODES)) == '0;
+        write_clean[m+1] = (upper >> CODES) == '0;
+        for (int index = 0; index < CODES; index++) begin
+          if ($countones({upper[index], lower[2*index+1], lower[2*index]}) > 1) begin
+            write_clean[m+1] = 1'b0;
+          end
+        end
+      end
+
     end else if (m % 2 == 0) begin : g_single
       always_comb begin
         stored[m] = '0;
@@ -335,6 +365,8 @@ module dmt_buddy_block_env
       end
 
       assign stored_summary[m] = u_alloc.g_order[m].g_single.u_bitmap.summary_q != '0;
+
+      assign write_clean[m] = BITS >= WORD_W || (u_alloc.g_order[m].write_data_q >> BITS) == '0;
     end
   end
 
@@ -354,6 +386,9 @@ module dmt_buddy_block_env
 
   assign words_ok = stored == word_expect;
 
+  // every write register is loaded together, and a write or forward uses it
+  assign write_in_use = u_alloc.write_request_q != '0 || write_forward != '0;
+
   always_comb begin
     summaries_ok = 1'b1;
     for (int m = 0; m < ORDERS; m++) begin
@@ -364,8 +399,9 @@ module dmt_buddy_block_env
   always_comb begin
     if (rst_n) begin
       a_shadow_disjoint : assert (shadow_disjoint);
-      a_words_match_shadow : assert (alloc_update_done || words_ok);
+      a_words_match_shadow : assert (words_ok);
       a_summaries_match_shadow : assert (summaries_ok);
+      a_write_data_clean : assert (!write_in_use || write_clean == '1);
     end
   end
 `endif
@@ -381,7 +417,7 @@ module dmt_buddy_block_env
       c_free_merge :
       cover (update_alloc_free && int'(update_alloc_free_order) < ORDER_MAX &&
              block_free[update_alloc_free_order][(update_alloc_free_base>>update_alloc_free_order)^1]);
-      c_free_back_to_back : cover (update_alloc_free && free_previous_q);
+      c_free_back_to_back : cover (update_alloc_free && freed_q[0]);
       c_free_with_done : cover (update_alloc_free && alloc_update_done);
     end
   end

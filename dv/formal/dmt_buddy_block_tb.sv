@@ -106,7 +106,7 @@ module dmt_buddy_block_tb;
       end
       if (u_env.update_alloc_free) begin
         frees++;
-        if (u_env.free_previous_q) back_to_back++;
+        if (u_env.freed_q[0]) back_to_back++;
         if (int'(u_env.update_alloc_free_order) < ORDER_MAX &&
             u_env.block_free[u_env.update_alloc_free_order][(u_env.update_alloc_free_base >>
                 u_env.update_alloc_free_order) ^ 1]) begin

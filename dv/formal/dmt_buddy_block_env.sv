@@ -27,44 +27,44 @@ module dmt_buddy_block_env
   localparam int unsigned FREE_WRITE_CYCLES = 2;
 
   // allocator
-  logic                                          alloc_update_ready;
-  logic                                          update_alloc_request;
-  lpm_order_t                                    update_alloc_order;
-  logic                                          alloc_update_done;
-  logic                                          alloc_update_ok;
-  logic       [       ADDRESS_W-1:0]             alloc_update_base;
-  logic                                          alloc_update_free_ready;
-  logic                                          update_alloc_free;
-  logic       [       ADDRESS_W-1:0]             update_alloc_free_base;
-  lpm_order_t                                    update_alloc_free_order;
-  logic       [LPM_FREE_COUNT_W-1:0]             alloc_update_free_count;
+  logic                                           alloc_update_ready;
+  logic                                           update_alloc_request;
+  lpm_order_t                                     update_alloc_order;
+  logic                                           alloc_update_done;
+  logic                                           alloc_update_ok;
+  logic       [        ADDRESS_W-1:0]             alloc_update_base;
+  logic                                           alloc_update_free_ready;
+  logic                                           update_alloc_free;
+  logic       [        ADDRESS_W-1:0]             update_alloc_free_base;
+  lpm_order_t                                     update_alloc_free_order;
+  logic       [ LPM_FREE_COUNT_W-1:0]             alloc_update_free_count;
 
   // caller
-  logic                                          pending_q;
-  lpm_order_t                                    pending_order_q;
-  logic       [          WAIT_W-1:0]             wait_q;
+  logic                                           pending_q;
+  lpm_order_t                                     pending_order_q;
+  logic       [           WAIT_W-1:0]             wait_q;
   logic       [FREE_WRITE_CYCLES-1:0]             freed_q;
-  logic                                          free_recent;
-  logic                                          alloc_running;
-  logic                                          request_legal;
-  logic                                          free_legal;
-  logic                                          grant;
+  logic                                           free_recent;
+  logic                                           alloc_running;
+  logic                                           request_legal;
+  logic                                           free_legal;
+  logic                                           grant;
 
   // shadow: blocks handed out, by order and index
-  logic       [          ORDERS-1:0][LEAVES-1:0] taken_q;
-  logic       [          LEAVES-1:0]             leaf_free;
-  logic       [          ORDERS-1:0][LEAVES-1:0] block_free;
-  logic       [          ORDERS-1:0][LEAVES-1:0] block_maximal;
-  logic       [LPM_FREE_COUNT_W-1:0]             free_leaves;
-  logic                                          expect_ok;
-  logic       [       ADDRESS_W-1:0]             expect_base;
-  logic                                          grant_aligned;
-  logic                                          grant_in_free;
-  logic                                          fail_allowed;
-  logic                                          count_ok;
-  logic                                          done_on_time;
-  logic                                          everything_free;
-  logic                                          granted_q;
+  logic       [           ORDERS-1:0][LEAVES-1:0] taken_q;
+  logic       [           LEAVES-1:0]             leaf_free;
+  logic       [           ORDERS-1:0][LEAVES-1:0] block_free;
+  logic       [           ORDERS-1:0][LEAVES-1:0] block_maximal;
+  logic       [ LPM_FREE_COUNT_W-1:0]             free_leaves;
+  logic                                           expect_ok;
+  logic       [        ADDRESS_W-1:0]             expect_base;
+  logic                                           grant_aligned;
+  logic                                           grant_in_free;
+  logic                                           fail_allowed;
+  logic                                           count_ok;
+  logic                                           done_on_time;
+  logic                                           everything_free;
+  logic                                           granted_q;
 
   function automatic logic aligned(logic [ADDRESS_W-1:0] base, lpm_order_t order);
     return (base & ~({ADDRESS_W{1'b1}} << order)) == '0;
@@ -161,11 +161,11 @@ module dmt_buddy_block_env
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q       <= 1'b0;
-      wait_q          <= '0;
-      freed_q         <= '0;
+      pending_q <= 1'b0;
+      wait_q    <= '0;
+      freed_q   <= '0;
     end else begin
-      freed_q         <= FREE_WRITE_CYCLES'({freed_q, update_alloc_free});
+      freed_q <= FREE_WRITE_CYCLES'({freed_q, update_alloc_free});
       if (update_alloc_request) begin
         pending_q <= 1'b1;
         wait_q    <= '0;
@@ -244,27 +244,27 @@ module dmt_buddy_block_env
 
   // Induction strengthening: the stored bitmaps hold the maximal free blocks
   // of the shadow, and each summary tells whether its word was empty one
-  // cycle before. A free is written back in the cycle after it, so the last
-  // free is taken back out of the shadow for the compare. The cycle of the
-  // done pulse is skipped, because the shadow takes the granted block only
-  // at its end while the bitmaps may already hold the split.
+  // cycle before. A free reaches the bitmaps two cycles after it, so the last
+  // two frees are taken back out of the shadow for the compare. The split is
+  // stored in the cycle of the done pulse, one cycle before the shadow takes
+  // the granted block, so the compare adds that block.
 `ifdef FORMAL_INDUCTION
   localparam int unsigned WORD_W = 64;
   localparam int unsigned CODE_W = 2;
 
   logic       [FREE_WRITE_CYCLES-1:0][ADDRESS_W-1:0] freed_base_q;
-  lpm_order_t [FREE_WRITE_CYCLES-1:0]             freed_order_q;
-  logic       [   ORDERS-1:0]             words_any_q;
-  logic       [   ORDERS-1:0][LEAVES-1:0] word_taken;
-  logic       [   ORDERS-1:0][LEAVES-1:0] word_expect;
-  logic       [   ORDERS-1:0][LEAVES-1:0] stored;
-  logic       [   ORDERS-1:0]             stored_summary;
-  logic                                   shadow_disjoint;
-  logic                                   words_ok;
-  logic                                   summaries_ok;
-  logic       [   ORDERS-1:0]             write_clean;
-  logic       [   ORDERS-1:0]             write_forward;
-  logic                                   write_in_use;
+  lpm_order_t [FREE_WRITE_CYCLES-1:0]                freed_order_q;
+  logic       [           ORDERS-1:0]                words_any_q;
+  logic       [           ORDERS-1:0][   LEAVES-1:0] word_taken;
+  logic       [           ORDERS-1:0][   LEAVES-1:0] word_expect;
+  logic       [           ORDERS-1:0][   LEAVES-1:0] stored;
+  logic       [           ORDERS-1:0]                stored_summary;
+  logic                                              shadow_disjoint;
+  logic                                              words_ok;
+  logic                                              summaries_ok;
+  logic       [           ORDERS-1:0]                write_clean;
+  logic       [           ORDERS-1:0]                write_forward;
+  logic                                              write_in_use;
 
   function automatic logic [ORDERS-1:0][LEAVES-1:0] maximal(logic [ORDERS-1:0][LEAVES-1:0] taken);
     logic [LEAVES-1:0] free;

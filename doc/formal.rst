@@ -109,7 +109,7 @@ Proofs
      - smtbmc yices (fault task: bounded, depth 16)
      - buddy_no_merge, buddy_split_drops_half, buddy_largest_first,
        buddy_count_picked_order
-     - 205 s
+     - 118 s
 
 Every prove task is an unbounded proof by k-induction: the base case and the
 induction step both pass at the depth given. Each proof also has a cover task
@@ -231,12 +231,14 @@ the shadow.
    a_top_after_all_freed with every leaf free, a request of ``ORDER_MAX`` succeeds
    a_free_count          the free count equals the free leaves of the shadow, less the
                          granted block in the cycle of the done pulse
-   a_done_in_time        done follows a request within ``LPM_ALLOC_CYCLES`` (12) cycles
+   a_done_in_time        done follows a request within 6 cycles
+   a_done_latency        done comes exactly 6 cycles after a request that is granted and
+                         2 cycles after one that is refused
    a_done_pending,       done ends a request, and ok comes only with done
    a_ok_with_done
-   a_ready_idle,         ready is low while an allocation runs, and both ready outputs
-   a_ready_returns       are high once no allocation runs and no free was taken in the
-                         cycle before
+   a_ready_idle,         ready is low while an allocation runs, and it is high once no
+   a_ready_returns       allocation runs and no free was taken in the two cycles before
+   a_free_ready_returns  free ready is high in every cycle in which no allocation runs
    ===================== ================================================================
 
 The buddy rule can refuse a request while enough leaves are free, when they
@@ -245,21 +247,36 @@ allows that refusal and no other, and ``a_fail_allowed`` states it. A block
 that is free as a whole while its buddy is not is called maximal. The
 allocator takes the smallest order that has a maximal block, so
 ``a_grant_first_fit`` also checks that a split leaves the granted block at
-the base of the block it splits.
+the base of the block it splits. The latencies of ``a_done_in_time`` and
+``a_done_latency`` are those of an allocator without RAM, which is the only
+kind the harness and its twin build. The bound of ``LPM_ALLOC_CYCLES`` (12)
+for every allocator is checked in the top-level tests by
+``a_allocation_in_time`` of ``dmt_lpm_checker``.
 
-For the induction step the harness states two more facts of the stored free
-state, read from the pair codes and the single bitmap: the bitmap of every
-order holds exactly the maximal free blocks of the shadow, and every summary
-bit tells whether its word held a set bit one cycle before. A free is
-written back in the cycle after it, so the compare takes the last free back
-out of the shadow. The compare is skipped in the cycle of the done pulse,
-in which the bitmaps may or may not hold the split yet, and the shadow
-takes the granted block at its end. These are the only references to the
-allocator's internals. The steps between a request and its done pulse are
-seen through the ports alone, and depth 8 spans a whole allocation
-(5 cycles) with room for more, so a commit pipeline that writes back before
-or with its done pulse, as the specification describes, keeps the proof.
-The proof must be run again after every change of the allocator.
+For the induction step the harness states more facts of the stored free
+state, read from the pair codes, the single bitmap and the shared write
+stage:
+
+* the bitmap of every order holds exactly the maximal free blocks of the
+  shadow,
+* every summary bit tells whether its word held a set bit one cycle before,
+* in every cycle in which the write registers are written to the bitmaps or
+  forwarded to a free, each holds a word that its order can store: no bit
+  above the blocks of the order and, in a pair, at most one of an upper
+  block and its two halves.
+
+Frees and commits share a registered write stage, so a free reaches the
+bitmaps two cycles after it, and the compare takes the last two frees back
+out of the shadow. The split is stored in the cycle of the done pulse, one
+cycle before the shadow takes the granted block, so the compare adds that
+block in that cycle. The summaries are updated one cycle after their words
+and from the write registers rather than from the codes, and the third fact
+keeps the induction step from starting with a register that holds a half
+block under a whole one. Without ``a_done_latency`` the induction step can
+start in the allocator's wait state, which follows only a request made with
+a free and which the environment never reaches. These facts follow the
+commit pipeline cycle by cycle, and the proof must be run again after every
+change of the allocator. Depth 8 spans a whole allocation (6 cycles).
 
 Orders in RAM appear only in bitmaps above 4,096 bits (orders 0 and 1 of
 the result allocator), so the RAM path, with its clear, write hold and
@@ -270,7 +287,7 @@ earlier form of the harness, the induction step did not finish within
 10 minutes. The simulation twin runs at
 256 leaves with orders 0 to 6, where order 0 spans four words.
 
-The cover task reaches, within 20 steps, a grant that splits a larger
+The cover task reaches, within 24 steps, a grant that splits a larger
 block, a free that merges with its buddy, a free in the cycle of a done
 pulse, frees back to back, a request of ``ORDER_MAX`` granted after every
 block was freed, and a refusal while enough leaves are free.
@@ -296,11 +313,11 @@ folder. Its proof's fault task must then fail.
    policy_pending_any_generation  dmt_seq_slot      a dirty policy gives its pending copy to every       a_policy_of_generation       5
                                                     generation
    policy_discard_keeps_dirty     dmt_bundle_ctrl   the rollback leaves the dirty bits set               a_idle_clean                 8
-   buddy_no_merge                 dmt_buddy_alloc   a free never merges with its buddy                   a_fail_allowed               11
-   buddy_split_drops_half         dmt_buddy_alloc   a split leaves the upper halves it passes taken      a_fail_allowed               8
-   buddy_largest_first            dmt_buddy_alloc   an allocation takes the largest order that has a     a_grant_first_fit            11
+   buddy_no_merge                 dmt_buddy_alloc   a free never merges with its buddy                   a_fail_allowed               13
+   buddy_split_drops_half         dmt_buddy_alloc   a split leaves the upper halves it passes taken      a_fail_allowed               9
+   buddy_largest_first            dmt_buddy_alloc   an allocation takes the largest order that has a     a_grant_first_fit            13
                                                     free block
-   buddy_count_picked_order       dmt_buddy_alloc   the free count takes off the size of the order       a_free_count                 6
+   buddy_count_picked_order       dmt_buddy_alloc   the free count takes off the size of the order       a_free_count                 7
                                                     taken instead of the order asked for
    ============================== ================= ==================================================== ============================ ====
 
@@ -361,10 +378,12 @@ Run times
 The run times in the tables are wall times of one ``make formal`` run with
 four jobs (``FORMAL_TIMEOUT=900``), made while ``make -j3 formal-faults`` ran
 beside it on the shared 8-core machine, at a load average between 20 and
-50. The whole run took 876 s. The allocator's tasks were run again with two
-jobs at a load average near 20 after the last change of its harness, and
-their times in the tables are from that run. The solver time of each task,
-as SymbiYosys counts it, is about a third to a half of its wall time.
+50. The whole run took 876 s. After the last change of the allocator's
+harness, ``make formal`` was run again with three jobs at a load average
+between 4 and 16, and the allocator's times in the tables are from that run.
+It passed in 390 s, and no task took more than a quarter of its limit (ACL
+prove task 214 s). The solver time of each task, as SymbiYosys counts it,
+is about a third to a half of its wall time.
 
 .. table:: Task run times
 
@@ -372,16 +391,14 @@ as SymbiYosys counts it, is about a third to a half of its wall time.
    proof        prove   cover   cover depth
    ============ ======= ======= =====================
    acl_flags    819 s   400 s   8
-   buddy_blocks 205 s   16 s    26
+   buddy_blocks 118 s   52 s    26
    bundle_gen   53 s    41 s    24
    em_flags     496 s   130 s   24
    lpm_roots    187 s   210 s   16
    miss_policy  110 s   151 s   120
    ============ ======= ======= =====================
 
-Under that load the ACL prove task came within 81 s of the limit. It spends
-about a minute building its model, most of it on the sixteen memories' keys
-and hashes, which stay in the model although only two memories are owned.
-The allocator's prove task took 427 s in the full run, with an earlier form
-of the harness that also compared the bitmaps in the cycle of the done
-pulse, which is below its own limit of 600 s.
+Under the heavier load the ACL prove task came within 81 s of the limit. It
+spends about a minute building its model, most of it on the sixteen
+memories' keys and hashes, which stay in the model although only two
+memories are owned.

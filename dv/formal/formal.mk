@@ -78,7 +78,7 @@ buddy_count_picked_order_FILE := rtl/dmt_buddy_alloc.sv
 buddy_count_picked_order_EDIT := s/LPM_FREE_COUNT_W'(1) << alloc_order_q :/LPM_FREE_COUNT_W'(1) << alloc_pick_q :/
 
 # A proof may have a limit of its own, which takes the place of FORMAL_TIMEOUT
-# for its tasks. The allocator's prove task takes 2 to 4 minutes on the shared
+# for its tasks. The allocator's prove task takes about 2 minutes on the shared
 # machine, so a hang there is cut off before the slowest proofs end.
 buddy_blocks_TIMEOUT := 600
 

@@ -40,35 +40,43 @@ module dmt_lpm_cow
     COW_DONE
   } state_e;
 
-  state_e                    state_q;
-  logic                      in_place;
-  lpm_count_t                new_count;
-  lpm_count_t                first_step;
-  lpm_count_t                step_count;
-  logic                      descending;
+  state_e                     state_q;
+  logic                       in_place;
+  lpm_count_t                 new_count;
+  lpm_count_t                 first_step;
+  lpm_count_t                 step_count;
+  logic                       descending;
 
-  lpm_count_t                issue_step_q;
-  lpm_count_t                issue_left_q;
-  lpm_count_t                write_step_q;
-  lpm_count_t                write_left_q;
-  logic       [FLIGHT_W-1:0] flight_q;
+  lpm_count_t                 issue_step_q;
+  lpm_count_t                 issue_left_q;
+  lpm_count_t                 write_step_q;
+  lpm_count_t                 write_left_q;
+  logic       [ FLIGHT_W-1:0] flight_q;
 
-  logic       [  DATA_W-1:0] buffer_q     [DEPTH];
-  logic       [  SLOT_W-1:0] head_q;
-  logic       [  SLOT_W-1:0] tail_q;
-  logic       [FLIGHT_W-1:0] filled_q;
+  logic       [   DATA_W-1:0] buffer_q          [DEPTH];
+  logic       [   SLOT_W-1:0] head_q;
+  logic       [   SLOT_W-1:0] tail_q;
+  logic       [ FLIGHT_W-1:0] filled_q;
 
-  logic                      issue_edit;
-  logic                      write_edit;
-  lpm_count_t                issue_source;
-  logic                      write_wanted;
-  logic                      read_wanted;
-  logic                      issue_skip;
-  logic                      write_grant;
-  logic                      read_grant;
-  logic                      single_read;
-  logic                      buffer_push;
-  logic                      buffer_pop;
+  logic                       issue_edit;
+  logic                       write_edit;
+  lpm_count_t                 issue_source;
+  logic                       write_wanted;
+  logic                       read_wanted;
+  logic                       issue_skip;
+  logic                       write_grant;
+  logic                       read_grant;
+  logic                       single_read;
+  logic                       buffer_push;
+  logic                       buffer_pop;
+
+  logic                       request_valid_q;
+  logic                       request_write_q;
+  logic       [ADDRESS_W-1:0] request_address_q;
+  logic       [   DATA_W-1:0] request_data_q;
+  logic                       request_open;
+  logic                       request_load;
+  logic       [ADDRESS_W-1:0] request_address;
 
   function automatic logic [SLOT_W-1:0] next_slot(logic [SLOT_W-1:0] slot);
     return (slot == SLOT_W'(DEPTH - 1)) ? '0 : slot + 1'b1;
@@ -132,22 +140,44 @@ module dmt_lpm_cow
       flight_q < FLIGHT_W'(DEPTH);
   assign single_read = state_q == COW_READ_ISSUE;
 
-  assign cow_memory_req_valid = write_wanted || read_wanted || single_read;
-  assign cow_memory_req_write = write_wanted;
-  assign write_grant = write_wanted && memory_cow_req_ready;
-  assign read_grant = !write_wanted && read_wanted && memory_cow_req_ready;
+  // A step is granted when the request register takes it, which is before the
+  // memory does. The count of reads in flight covers the held read as well.
+  assign request_open = !request_valid_q || memory_cow_req_ready;
+  assign write_grant = write_wanted && request_open;
+  assign read_grant = !write_wanted && read_wanted && request_open;
+  assign request_load = write_grant || read_grant || (single_read && request_open);
 
   always_comb begin
     if (write_wanted) begin
-      cow_memory_req_address = update_cow_target + ADDRESS_W'(write_step_q);
+      request_address = update_cow_target + ADDRESS_W'(write_step_q);
     end else if (single_read) begin
-      cow_memory_req_address = update_cow_source;
+      request_address = update_cow_source;
     end else begin
-      cow_memory_req_address = update_cow_source + ADDRESS_W'(issue_source);
+      request_address = update_cow_source + ADDRESS_W'(issue_source);
     end
   end
 
-  assign cow_memory_req_data = write_edit ? update_cow_data : buffer_q[head_q];
+  // request register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else if (request_open) begin
+      request_valid_q <= request_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_load) begin
+      request_write_q   <= write_wanted;
+      request_address_q <= request_address;
+      request_data_q    <= write_edit ? update_cow_data : buffer_q[head_q];
+    end
+  end
+
+  assign cow_memory_req_valid = request_valid_q;
+  assign cow_memory_req_write = request_write_q;
+  assign cow_memory_req_address = request_address_q;
+  assign cow_memory_req_data = request_data_q;
 
   // job state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,7 +195,7 @@ module dmt_lpm_cow
           end
         end
         COW_READ_ISSUE: begin
-          if (memory_cow_req_ready) begin
+          if (request_open) begin
             state_q <= COW_READ_WAIT;
           end
         end
@@ -174,8 +204,9 @@ module dmt_lpm_cow
             state_q <= COW_DONE;
           end
         end
+        // done once the memory has taken the last write
         COW_COPY: begin
-          if (write_grant && write_left_q == lpm_count_t'(1)) begin
+          if (write_left_q == '0 && request_open) begin
             state_q <= COW_DONE;
           end
         end

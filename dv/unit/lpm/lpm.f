@@ -15,6 +15,7 @@ rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/checkers/dmt_lpm_checker.sv
 rtl/checkers/dmt_lpm_space_checker.sv
+rtl/checkers/dmt_lpm_cow_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
 rtl/checkers/dmt_buddy_checker.sv
 -f dv/models.f

@@ -10,55 +10,61 @@ module dmt_lpm_space
     input logic rst_n,
 
     // blocks of one operation
-    input  logic                 update_space_start,
-    input  logic                 update_space_delete,
-    input  logic                 update_space_allocate,
-    input  lpm_order_t           update_space_order,
-    input  logic                 update_space_present,
-    input  lpm_order_t           update_space_present_order,
-    output logic                 space_update_settled,
-    output logic                 space_update_ok,
-    output logic [ADDRESS_W-1:0] space_update_base,
-    output lpm_order_t           space_update_block_order,
-    output logic                 space_update_reserve,
-    output logic                 space_update_trimmed,
-    input  logic                 update_space_keep,
-    input  logic                 update_space_release,
-    output logic                 space_update_ready,
+    input  logic                       update_space_start,
+    input  logic                       update_space_delete,
+    input  logic                       update_space_allocate,
+    input  lpm_order_t                 update_space_order,
+    input  logic                       update_space_present,
+    input  lpm_order_t                 update_space_present_order,
+    output logic                       space_update_settled,
+    output logic                       space_update_ok,
+    output logic       [ADDRESS_W-1:0] space_update_base,
+    output lpm_order_t                 space_update_block_order,
+    output logic                       space_update_reserve,
+    output logic                       space_update_trimmed,
+    input  logic                       update_space_keep,
+    input  logic                       update_space_release,
+    output logic                       space_update_ready,
 
     // private marks
+    input  logic                 update_space_query,
     input  logic [ADDRESS_W-1:0] update_space_query_base,
     output logic                 space_update_private,
 
     // route records of a sweep or rollback
-    input  logic                 update_space_walk,
-    input  logic                 update_space_sweep,
-    input  logic                 update_space_allocated,
-    input  lpm_order_t           update_space_allocated_order,
-    input  logic [ADDRESS_W-1:0] update_space_allocated_base,
-    input  logic                 update_space_allocated_reserve,
-    input  logic                 update_space_allocated_trimmed,
-    input  logic                 update_space_retired,
-    input  lpm_order_t           update_space_retired_order,
-    input  logic [ADDRESS_W-1:0] update_space_retired_base,
-    output logic                 space_update_walk_ready,
-    input  logic                 update_space_walk_end,
-    output logic                 space_update_releasing,
+    input  logic                       update_space_walk,
+    input  logic                       update_space_sweep,
+    input  logic                       update_space_allocated,
+    input  lpm_order_t                 update_space_allocated_order,
+    input  logic       [ADDRESS_W-1:0] update_space_allocated_base,
+    input  logic                       update_space_allocated_reserve,
+    input  logic                       update_space_allocated_trimmed,
+    input  logic                       update_space_retired,
+    input  lpm_order_t                 update_space_retired_order,
+    input  logic       [ADDRESS_W-1:0] update_space_retired_base,
+    output logic                       space_update_walk_ready,
+    input  logic                       update_space_walk_end,
+    output logic                       space_update_releasing,
 
     // buddy allocator
-    input  logic                 alloc_space_ready,
-    output logic                 space_alloc_request,
-    output lpm_order_t           space_alloc_order,
-    input  logic                 alloc_space_done,
-    input  logic                 alloc_space_ok,
-    input  logic [ADDRESS_W-1:0] alloc_space_base,
-    input  logic                 alloc_space_free_ready,
-    output logic                 space_alloc_free,
-    output logic [ADDRESS_W-1:0] space_alloc_free_base,
-    output lpm_order_t           space_alloc_free_order
+    input  logic                       alloc_space_ready,
+    output logic                       space_alloc_request,
+    output lpm_order_t                 space_alloc_order,
+    input  logic                       alloc_space_done,
+    input  logic                       alloc_space_ok,
+    input  logic       [ADDRESS_W-1:0] alloc_space_base,
+    input  logic                       alloc_space_free_ready,
+    output logic                       space_alloc_free,
+    output logic       [ADDRESS_W-1:0] space_alloc_free_base,
+    output lpm_order_t                 space_alloc_free_order
 );
 
   localparam int unsigned ORDERS = ORDER_MAX + 1;
+  localparam int unsigned MARK_FLOP_BITS_MAX = 4096;
+  localparam int unsigned MARK_LANES = 64;
+  localparam int unsigned MARK_ROWS = (LEAVES + MARK_LANES - 1) / MARK_LANES;
+  localparam int unsigned MARK_ROW_W = (MARK_ROWS > 1) ? $clog2(MARK_ROWS) : 1;
+  localparam int unsigned MARK_LANE_W = $clog2(MARK_LANES);
 
   typedef enum logic [2:0] {
     OP_IDLE,
@@ -90,7 +96,8 @@ module dmt_lpm_space
   lpm_slot_e [ORDERS-1:0] slot_q;
   base_t [ORDERS-1:0] slot_base_q;
   logic [ORDERS-1:0][LPM_FREE_COUNT_W-1:0] count_q;
-  logic [LEAVES-1:0] private_q;
+  logic mark_set;
+  logic mark_busy;
 
   logic op_free;
   base_t op_free_base;
@@ -258,7 +265,8 @@ module dmt_lpm_space
   assign space_update_block_order = fallback_q ? present_order_q : order_q;
   assign space_update_reserve = fallback_q;
   assign space_update_trimmed = fallback_q && order_q != present_order_q;
-  assign space_update_ready = state_q == OP_IDLE && !pending_q && !scan_q && alloc_space_ready;
+  assign space_update_ready = state_q == OP_IDLE && !pending_q && !scan_q && !mark_busy &&
+      alloc_space_ready;
 
   // blocks given back by the operation: the new block before a fallback, or
   // everything it took when another memory failed
@@ -336,7 +344,7 @@ module dmt_lpm_space
   end
 
   assign space_update_walk_ready = state_q == OP_IDLE && alloc_space_free_ready && !pending_q &&
-      !scan_q;
+      !scan_q && !mark_busy;
 
   // a record that frees two blocks of one memory leaves the second pending
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,20 +455,129 @@ module dmt_lpm_space
   end
 
   // private marks at the base of each block an operation took for an array
-  /* verilator lint_off WIDTHCONCAT */
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      private_q <= '0;
-    end else if (update_space_walk_end) begin
-      private_q <= '0;
-    end else if (state_q == OP_SETTLED && update_space_keep && (array_taken_q || fallback_q)) begin
-      private_q[array_base_q] <= 1'b1;
-    end
-  end
-  /* verilator lint_on WIDTHCONCAT */
+  assign mark_set = state_q == OP_SETTLED && update_space_keep && (array_taken_q || fallback_q);
 
-  always_ff @(posedge clk) begin
-    space_update_private <= private_q[update_space_query_base];
+  if (LEAVES <= MARK_FLOP_BITS_MAX) begin : g_mark_flops
+
+    logic [LEAVES-1:0] private_q;
+
+    assign mark_busy = 1'b0;
+
+    /* verilator lint_off WIDTHCONCAT */
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        private_q <= '0;
+      end else if (update_space_walk_end) begin
+        private_q <= '0;
+      end else if (mark_set) begin
+        private_q[array_base_q] <= 1'b1;
+      end
+    end
+    /* verilator lint_on WIDTHCONCAT */
+
+    always_ff @(posedge clk) begin
+      if (update_space_query) begin
+        space_update_private <= private_q[update_space_query_base];
+      end
+    end
+
+  end else begin : g_mark_ram
+
+    typedef logic [MARK_ROW_W-1:0] mark_row_t;
+    typedef logic [MARK_LANE_W-1:0] mark_lane_t;
+
+    logic [MARK_ROWS-1:0] row_valid_q;
+    logic set_read_q;
+    logic set_write_q;
+    mark_row_t set_row_q;
+    mark_lane_t set_lane_q;
+    mark_lane_t query_lane_q;
+    logic query_valid_q;
+    mark_row_t query_row;
+    mark_row_t array_row;
+    logic ram_request;
+    logic ram_write;
+    mark_row_t ram_address;
+    logic [MARK_LANES-1:0] ram_write_data;
+    logic [MARK_LANES-1:0] ram_read_data;
+
+    assign query_row = mark_row_t'(update_space_query_base >> MARK_LANE_W);
+    assign array_row = mark_row_t'(array_base_q >> MARK_LANE_W);
+
+    // set: read the row, then write it back with the new bit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_read_q  <= 1'b0;
+        set_write_q <= 1'b0;
+      end else begin
+        set_read_q  <= mark_set && !update_space_walk_end;
+        set_write_q <= set_read_q && !update_space_walk_end;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (mark_set) begin
+        set_row_q  <= array_row;
+        set_lane_q <= mark_lane_t'(array_base_q);
+      end
+    end
+
+    assign mark_busy = set_read_q || set_write_q;
+
+    // A row whose valid bit is clear reads as zero whatever the RAM holds, so
+    // clearing the valid bits at the end of a walk clears every mark at once.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_valid_q <= '0;
+      end else if (update_space_walk_end) begin
+        row_valid_q <= '0;
+      end else if (set_write_q) begin
+        row_valid_q[set_row_q] <= 1'b1;
+      end
+    end
+
+    // one port: a query, the read of a set or the write of a set
+    assign ram_request = update_space_query || mark_set || set_write_q;
+    assign ram_write   = set_write_q;
+    assign ram_address = set_write_q ? set_row_q : mark_set ? array_row : query_row;
+
+    always_comb begin
+      ram_write_data = row_valid_q[set_row_q] ? ram_read_data : '0;
+      ram_write_data[set_lane_q] = 1'b1;
+    end
+
+    dmt_ram_sp #(
+        .DEPTH (MARK_ROWS),
+        .LANE_W(MARK_LANES),
+        .LANES (1)
+    ) u_marks (
+        .clk            (clk),
+        .ram_request    (ram_request),
+        .ram_write      (ram_write),
+        .ram_address    (ram_address),
+        .ram_lane_enable(1'b1),
+        .ram_write_data (ram_write_data),
+        .ram_read_data  (ram_read_data)
+    );
+
+    // the read data is held until the next read, so the answer stays valid
+    // from two cycles after the query to the next set
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        query_valid_q <= 1'b0;
+      end else if (update_space_query) begin
+        query_valid_q <= row_valid_q[query_row];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (update_space_query) begin
+        query_lane_q <= mark_lane_t'(update_space_query_base);
+      end
+    end
+
+    assign space_update_private = query_valid_q && ram_read_data[query_lane_q];
+
   end
 
 endmodule

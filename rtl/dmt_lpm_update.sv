@@ -70,6 +70,7 @@ module dmt_lpm_update
     UPDATE_CHECK,
     UPDATE_WALK,
     UPDATE_JUDGE,
+    UPDATE_QUERY,
     UPDATE_PLAN,
     UPDATE_ALLOCATE,
     UPDATE_ALLOCATE_WAIT,
@@ -190,6 +191,7 @@ module dmt_lpm_update
   logic [MEMORIES-1:0] space_reserve;
   logic [MEMORIES-1:0] space_trimmed;
   logic [MEMORIES-1:0] space_private;
+  logic space_query;
   lpm_result_address_t [MEMORIES-1:0] query_base;
   logic [MEMORIES-1:0] space_walk_ready;
   logic [MEMORIES-1:0] space_releasing;
@@ -316,7 +318,7 @@ module dmt_lpm_update
           end
         end
         UPDATE_JUDGE: begin
-          state_q <= UPDATE_PLAN;
+          state_q <= UPDATE_QUERY;
           if (!delete_q && exists[target_q] && result_present) begin
             status_q <= STATUS_DUPLICATE;
             state_q  <= UPDATE_FINISH;
@@ -325,6 +327,7 @@ module dmt_lpm_update
             state_q  <= UPDATE_FINISH;
           end
         end
+        UPDATE_QUERY: state_q <= UPDATE_PLAN;
         UPDATE_PLAN: state_q <= UPDATE_ALLOCATE;
         UPDATE_ALLOCATE: begin
           if (&space_ready) begin
@@ -463,6 +466,9 @@ module dmt_lpm_update
   assign space_keep = state_q == UPDATE_ALLOCATE_WAIT && (&space_settled) && (&space_ok);
   assign space_release = state_q == UPDATE_ALLOCATE_WAIT && (&space_settled) && !(&space_ok);
 
+  // private marks of the path arrays, read in two cycles for the plan
+  assign space_query = state_q == UPDATE_JUDGE;
+
   always_comb begin
     for (int k = 0; k < LPM_LEVELS; k++) begin
       query_base[k] = LPM_RESULT_ADDRESS_W'(array_base[k]);
@@ -530,6 +536,7 @@ module dmt_lpm_update
         .update_space_keep             (space_keep),
         .update_space_release          (space_release),
         .space_update_ready            (space_ready[m]),
+        .update_space_query            (space_query),
         .update_space_query_base       (query_base[m][ADDRESS_W-1:0]),
         .space_update_private          (space_private[m]),
         .update_space_walk             (walk_accept),

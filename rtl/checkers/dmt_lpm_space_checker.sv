@@ -4,37 +4,77 @@ module dmt_lpm_space_checker
     parameter int unsigned LEAVES = 2048,
     parameter int unsigned ORDER_MAX = 8,
     parameter bit RESERVE = 1'b1,
-    localparam int unsigned ORDERS = ORDER_MAX + 1
+    localparam int unsigned ORDERS = ORDER_MAX + 1,
+    localparam int unsigned ADDRESS_W = $clog2(LEAVES)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                    space_update_settled,
-    input logic                                    update_space_keep,
-    input logic                                    delete_q,
-    input logic                                    fallback_q,
-    input logic                                    space_update_reserve,
-    input logic                                    space_update_trimmed,
-    input logic                                    update_space_walk,
-    input logic                                    update_space_sweep,
-    input logic                                    update_space_allocated,
-    input lpm_order_t                              update_space_allocated_order,
-    input logic                                    update_space_allocated_reserve,
-    input logic                                    update_space_retired,
-    input lpm_order_t                              update_space_retired_order,
-    input logic                                    update_space_walk_end,
-    input logic                                    pending_q,
-    input logic                                    scan_q,
-    input lpm_slot_e  [ORDERS-1:0]                 slot_q,
-    input logic       [ORDERS-1:0][LPM_FREE_COUNT_W-1:0] count_q,
-    input logic       [LEAVES-1:0]                 private_q
+    input logic                                             space_update_settled,
+    input logic                                             update_space_keep,
+    input logic                                             delete_q,
+    input logic                                             fallback_q,
+    input logic                                             array_taken_q,
+    input logic       [ADDRESS_W-1:0]                       array_base_q,
+    input logic                                             update_space_query,
+    input logic       [ADDRESS_W-1:0]                       update_space_query_base,
+    input logic                                             space_update_private,
+    input logic                                             space_update_reserve,
+    input logic                                             space_update_trimmed,
+    input logic                                             update_space_walk,
+    input logic                                             update_space_sweep,
+    input logic                                             update_space_allocated,
+    input lpm_order_t                                       update_space_allocated_order,
+    input logic                                             update_space_allocated_reserve,
+    input logic                                             update_space_retired,
+    input lpm_order_t                                       update_space_retired_order,
+    input logic                                             update_space_walk_end,
+    input logic                                             pending_q,
+    input logic                                             scan_q,
+    input lpm_slot_e  [   ORDERS-1:0]                       slot_q,
+    input logic       [   ORDERS-1:0][LPM_FREE_COUNT_W-1:0] count_q
 );
 
   logic keep;
   logic [ORDERS-1:0] taken;
   logic [ORDERS-1:0] matched;
+  logic mark_set;
+  logic [LEAVES-1:0] marks_q;
+  logic expected_q;
+  logic query_known_q;
+  logic [1:0] query_age_q;
 
   assign keep = space_update_settled && update_space_keep;
+  assign mark_set = keep && (array_taken_q || fallback_q);
+
+  // reference marks, one flop per base
+  /* verilator lint_off WIDTHCONCAT */
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marks_q <= '0;
+    end else if (update_space_walk_end) begin
+      marks_q <= '0;
+    end else if (mark_set) begin
+      marks_q[array_base_q] <= 1'b1;
+    end
+  end
+  /* verilator lint_on WIDTHCONCAT */
+
+  // answer due two cycles after a query
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_age_q <= '0;
+    end else begin
+      query_age_q <= {query_age_q[0], update_space_query};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_space_query) begin
+      expected_q <= marks_q[update_space_query_base];
+      query_known_q <= !$isunknown(update_space_query_base);
+    end
+  end
 
   always_comb begin
     for (int o = 0; o < ORDERS; o++) begin
@@ -89,19 +129,29 @@ module dmt_lpm_space_checker
   a_scan_after_walk :
   assert property (scan_q |-> !update_space_walk);
 
-  // private marks are set by a kept operation and cleared by the end of a walk
-  a_private_cleared :
-  assert property ($past(update_space_walk_end) |-> !(|private_q));
+  // private marks
+  // levels below the path have no array, so their bases are unknown
+  a_private_answer :
+  assert property (query_age_q[1] && query_known_q |-> space_update_private == expected_q);
 
-  a_private_set_on_keep :
-  assert property (
-      private_q != $past(private_q) |-> $past(update_space_walk_end) || $past(keep));
+  a_private_query_held :
+  assert property (query_age_q[0] |-> $stable(update_space_query_base) && !update_space_walk_end);
+
+  a_mark_port_shared :
+  assert property ($onehot0(
+      {update_space_query, mark_set, update_space_walk}
+  ) && !(mark_set && update_space_walk_end));
+
+  a_mark_settled :
+  assert property (mark_set |=> !(update_space_query || mark_set || update_space_walk) [* 2]);
 
   for (genvar o = 0; o < ORDERS; o++) begin : g_order
     a_taken_after_delete :
-    assert property (
-        slot_q[o] == SLOT_TAKEN && $past(slot_q[o]) != SLOT_TAKEN |->
-        $past(keep && fallback_q && delete_q));
+    assert property (slot_q[o] == SLOT_TAKEN && $past(
+        slot_q[o]
+    ) != SLOT_TAKEN |-> $past(
+        keep && fallback_q && delete_q
+    ));
   end
 
   c_fallback :
@@ -112,6 +162,9 @@ module dmt_lpm_space_checker
 
   c_return :
   cover property (update_space_walk && !update_space_sweep && update_space_allocated_reserve);
+
+  c_private_answer :
+  cover property (query_age_q[1] && query_known_q && expected_q);
 
   c_second_free :
   cover property (pending_q);
@@ -129,6 +182,11 @@ bind dmt_lpm_space dmt_lpm_space_checker #(
     .update_space_keep             (update_space_keep),
     .delete_q                      (delete_q),
     .fallback_q                    (fallback_q),
+    .array_taken_q                 (array_taken_q),
+    .array_base_q                  (array_base_q),
+    .update_space_query            (update_space_query),
+    .update_space_query_base       (update_space_query_base),
+    .space_update_private          (space_update_private),
     .space_update_reserve          (space_update_reserve),
     .space_update_trimmed          (space_update_trimmed),
     .update_space_walk             (update_space_walk),
@@ -142,6 +200,5 @@ bind dmt_lpm_space dmt_lpm_space_checker #(
     .pending_q                     (pending_q),
     .scan_q                        (scan_q),
     .slot_q                        (slot_q),
-    .count_q                       (count_q),
-    .private_q                     (private_q)
+    .count_q                       (count_q)
 );

@@ -493,7 +493,7 @@ operation runs, while any allocator's free ready is low and while a second
 free or a release waits, so a record is taken at least every second cycle.
 After ``bundle_lpm_flip`` or ``bundle_lpm_discard`` each memory frees the
 held slots of orders without a committed array, lowest order first and at
-most one per free ready, and clears its private bits. This takes at most 24
+most one per free ready, and clears its private marks. This takes at most 24
 cycles. An operation waits for it before it allocates.
 
 ``lpm_upd_releasing`` is high from the flip or discard while any memory still
@@ -519,12 +519,14 @@ Copying the shrunk array into the whole block of order p, as a plain reading
 of the rule suggests, would leave an array whose count gives order p - 1 in a
 block of order p, and a later operation would retire or free only half of it.
 
-The private bits are flops, one per leaf of each memory, set when an operation
-keeps its blocks and cleared at the end of each walk. A private block that an
-array outgrows keeps its bit but is not freed at once. The record that took it
-lists it as allocated and the record of the operation that replaced it lists
-it as retired, so the rollback frees it once, through the first record, and
-the sweep frees it once, through the second.
+A private mark is kept for each block base of each memory. It is set when an
+operation keeps its blocks and cleared at the end of each walk. The marks of
+the path arrays are read in the judgement step (``update_space_query``) and
+used by the plan two cycles later. A private block that an array outgrows
+keeps its mark but is not freed at once. The record that took it lists it as
+allocated and the record of the operation that replaced it lists it as
+retired, so the rollback frees it once, through the first record, and the
+sweep frees it once, through the second.
 
 A bundle holds, besides the arrays of both sets and the reserve, the blocks
 it outgrew. For a child array that grows from one node to 2^k nodes these are
@@ -578,8 +580,9 @@ stays in flops.
 ===============================  ========================  ======  ==============================================
 group                            module                    bits    kept in flops because
 ===============================  ========================  ======  ==============================================
-route private marks             ``dmt_lpm_space``         31,744  one bit per block base of every route memory,
-                                                                   all cleared at the end of each walk
+route private marks             ``dmt_lpm_space``         15,360  one bit per block base of levels 0 to 7, each
+                                                                   level under 4,096 bits and all cleared at the
+                                                                   end of each walk
 route allocator bitmaps          ``dmt_buddy_alloc``       30,953  summaries and flop orders of the nine
                                                                    allocators, read by every allocation and free
                                                                    (registers of the instances, from the last run)
@@ -602,32 +605,26 @@ route copy buffers               ``dmt_lpm_cow``           12,138  eight buffers
                                                                    4,096 bits
 ACL masked keys                  ``dmt_acl_memory``        10,100  a pipeline stage of the lookup
 cuckoo path                      ``dmt_em_cuckoo_path``     6,976  16 entries, read at two indexes in one cycle
+route copy requests              ``dmt_lpm_cow``            6,543  the request of each route memory, registered
+                                                                   before the engine's memory ports
 route update nodes               ``dmt_lpm_update``         6,325  one node of each level of the current path
 ===============================  ========================  ======  ==============================================
 
-The route private marks are the only table of more than 4,096 bits left in
-flops. They are one bit per block base of each route memory (1,024 for level
-0, 2,048 for each of levels 1 to 7 and 16,384 for the result memory), and
-only the result memory's marks exceed 4,096 bits in one table. The flip or
-discard that ends a walk clears them all at once, and the next operation
-may query them when the release ends, at most 24 cycles later. A RAM
-cleared one row per cycle after the walk would need 256 cycles for the
-result memory's marks (256 rows of 64 bits), so this form is not used.
-
-The marks can move into a RAM if they are cleared during the walk instead of
-after it. Every mark is set at the base of an array block that an operation
-kept, and that block is the allocated block of the operation's route record
-in the same memory. The sweep and the rollback hand each record to all nine
-memories, at most one record every second cycle, so each ``dmt_lpm_space``
-can clear the mark at the record's allocated base with one RAM write per
-record, and every mark of the bundle is clear when the walk ends. No
-operation runs during a walk, so a single port serves the sets, the clears
-and the queries. The result memory's marks would be a 256 x 64 RAM with one
-lane per bit, and the other memories' marks stay in flops, each under 4,096
-bits. The plan's query (``update_space_query_base`` to
-``space_update_private``) would then take the two cycles of a RAM read
-instead of one, which adds one cycle to every operation's plan step, and the
-RAM needs a clear after reset (256 cycles), which fits in the node clear.
+The private marks of levels 0 to 7 are flops, one per block base (1,024 for
+level 0 and 2,048 for each of levels 1 to 7), cleared at once by the flip or
+discard that ends a walk. The result memory's 16,384 marks are a 256 x 64
+``dmt_ram_sp`` with one valid flop per row. A row whose valid flop is clear
+reads as all zero, so the end of a walk clears every result mark in one cycle
+by clearing the 256 valid flops, and the release that follows is not
+lengthened. The RAM has a single lane of 64 bits, because each lane of one
+bit would take a macro of its own. A set therefore reads its row in the keep
+cycle and writes it back two cycles later with the new bit, taking the old
+row as zero when its valid flop is clear, and then sets the valid flop. The port serves a query, the read of a
+set or the write of a set in a cycle. These never meet, because a query comes
+in the judgement step of an operation and a set at its keep, and the space unit
+holds its ready and walk ready low until the write of a set is done. A set that
+meets the end of a walk is dropped. The RAM needs no clear after reset, because
+every valid flop is reset.
 
 The route roots are held behind ``dmt_ram_sp`` in four 256 x 32 macros, with
 1,024 flops for the dirty bits and active lanes in place of 11,776. The unit

@@ -212,13 +212,17 @@ module dmt_buddy_alloc
   // RAM reads must be two cycles apart, so no free is taken while one is issued
   assign free_ram_read = bitmap_read_request != '0;
 
-  // merge up to the first order whose buddy is taken
+  // Merge up to the first order whose buddy is taken. Each order takes the
+  // AND of the buddies below it rather than a carry through the orders, which
+  // kept the free's write a chain of every order long.
   always_comb begin
-    logic carry;
-    carry = 1'b0;
     for (int m = 0; m < ORDERS; m++) begin
-      compute_write[m] = compute_valid && (m == int'(compute_order) || carry);
-      carry = compute_write[m] && compute_buddy_free[m];
+      logic reach;
+      reach = lpm_order_t'(m) >= compute_order;
+      for (int j = 0; j < m; j++) begin
+        reach = reach && (lpm_order_t'(j) < compute_order || compute_buddy_free[j]);
+      end
+      compute_write[m] = compute_valid && reach;
     end
   end
 
@@ -388,7 +392,7 @@ module dmt_buddy_alloc
     logic [     ADDRESS_W-1:0] free_index;
     logic [BANK_ADDRESS_W-1:0] free_address;
     logic [   BIT_INDEX_W-1:0] free_position;
-    logic [   BIT_INDEX_W-1:0] free_changed;
+    logic                      free_merge;
     logic [        WORD_W-1:0] free_data;
     logic [     ADDRESS_W-1:0] base_index;
     logic [BANK_ADDRESS_W-1:0] base_address;
@@ -452,12 +456,21 @@ module dmt_buddy_alloc
     assign compute_word[m] = forward_q ? write_data_q : bitmap_read_data[m];
     assign compute_buddy_free[m] = m < ORDER_MAX && compute_word[m][free_position^BIT_INDEX_W'(1)];
 
-    // A free writes back one changed bit: the merged buddy or the freed block.
-    assign free_changed = free_position ^ BIT_INDEX_W'(compute_write[m] && compute_buddy_free[m]);
+    // A free writes back one changed bit: the merged buddy is cleared, or the
+    // freed block is set. The bit positions come from the registered base, so
+    // only the merge decision is late.
+    assign free_merge = compute_write[m] && compute_buddy_free[m];
 
     always_comb begin
-      free_data = compute_word[m];
-      free_data[free_changed] = compute_write[m] && !compute_buddy_free[m];
+      for (int i = 0; i < WORD_W; i++) begin
+        if (free_merge) begin
+          free_data[i] = compute_word[m][i] && BIT_INDEX_W'(i) != (free_position ^ BIT_INDEX_W'(1));
+        end else if (BIT_INDEX_W'(i) == free_position) begin
+          free_data[i] = compute_write[m];
+        end else begin
+          free_data[i] = compute_word[m][i];
+        end
+      end
     end
 
     // The taken order clears its block in the word that the find step read (a

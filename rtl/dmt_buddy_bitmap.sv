@@ -114,6 +114,7 @@ module dmt_buddy_bitmap #(
     logic                      pending_q;
     logic                      last_valid_q;
     logic [WORD_ADDRESS_W-1:0] read_address_q;
+    logic                      forward_q;
 
     logic                      ram_request;
     logic                      ram_write;
@@ -199,8 +200,19 @@ module dmt_buddy_bitmap #(
     // A read sees every write issued before it. The only later write it can
     // miss is the last one, so that word is taken from the hold register. The
     // data stays until the next read and follows later writes to its word.
-    assign read_data = (last_valid_q && written_address_q == read_address_q) ?
-        written_data_q : ram_read_data;
+    // The select is registered from the next values of both addresses, to
+    // keep the address compare off the read data.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        forward_q <= 1'b0;
+      end else begin
+        forward_q <= (write_request || last_valid_q) &&
+            (write_request ? write_address : written_address_q) ==
+            (read_request ? read_address : read_address_q);
+      end
+    end
+
+    assign read_data = forward_q ? written_data_q : ram_read_data;
     assign bitmap_ready = !clear_q;
     assign bitmap_idle = !pending_q;
 

@@ -1,6 +1,8 @@
 export PLATFORM = asap7
 export DESIGN_NICKNAME = dmt
 export DESIGN_NAME ?= dmt_cpl_tx
+# a unit of syn/pnr/units.txt is a module under other parameters
+export DMT_UNIT ?= $(DESIGN_NAME)
 
 export PNR_CONFIG_DIR := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
 export DMT_ROOT := $(realpath $(PNR_CONFIG_DIR)/../..)

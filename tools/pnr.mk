@@ -5,6 +5,7 @@
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_CONFIG = syn/pnr/config.mk
 PNR_SDC = syn/pnr/constraint.sdc
+PNR_UNIT_TABLE = syn/pnr/units.txt
 PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_key_builder dmt_bundle_ctrl dmt_em_engine dmt_buddy_alloc
 PNR_JOBS ?= $(JOBS)
 PNR_EQ_BUDGET ?= 3600
@@ -12,7 +13,8 @@ PNR_CELL_LIBS = $(SYNTH_CELL_LIBS)
 PNR_MACRO_LIBS = $(SYNTH_MACRO_LIBS)
 PNR_DONT_USE = $(SYNTH_DONT_USE)
 
-PNR_ENV = PNR_CONFIG='$(PNR_CONFIG)' PNR_SDC='$(PNR_SDC)' RTL_FILELIST='$(RTL_FILELIST)' \
+PNR_ENV = PNR_CONFIG='$(PNR_CONFIG)' PNR_SDC='$(PNR_SDC)' PNR_UNIT_TABLE='$(PNR_UNIT_TABLE)' \
+	RTL_FILELIST='$(RTL_FILELIST)' \
 	PNR_JOBS='$(PNR_JOBS)' PNR_CELL_LIBS='$(PNR_CELL_LIBS)' PNR_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
 	PNR_DONT_USE='$(PNR_DONT_USE)' FLOW_HOME='$(FLOW_HOME)' PNR_EQ_BUDGET='$(PNR_EQ_BUDGET)'
 PNR_UNIT_CMD = $(PNR_ENV) tools/pnr_unit.sh

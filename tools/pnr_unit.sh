@@ -6,6 +6,19 @@ unit=$1
 output=$(realpath -m "$2")
 root=$(pwd)
 
+# module and parameters of the unit
+module=$unit
+parameters=()
+if [ -n "${PNR_UNIT_TABLE:-}" ]; then
+  read -r -a row < <(awk -v unit="$unit" '$1 == unit' "$PNR_UNIT_TABLE")
+  if [ ${#row[@]} -gt 0 ]; then
+    module=${row[1]}
+    for parameter in "${row[@]:2}"; do
+      parameters+=(-G "$parameter")
+    done
+  fi
+fi
+
 synth_dir=$output/synth
 flow_dir=$output/flow
 eq_dir=$output/eq
@@ -19,6 +32,13 @@ mkdir -p "$synth_dir" "$flow_dir" "$eq_dir/in"
 
 note() {
   echo "$1 $2" >> "$figures"
+}
+
+# peak resident memory of the largest process of each step, in kB
+memory_log=$output/memory.txt
+: > "$memory_log"
+measured() {
+  /usr/bin/time -a -o "$memory_log" -f '%M' "$@"
 }
 
 step() {
@@ -42,31 +62,32 @@ for pattern in $PNR_DONT_USE; do
 done
 
 synthesize() {
-  gatesyn --top "$unit" --threads "$PNR_JOBS" --reset rst_n --same-polarity \
+  measured gatesyn --top "$module" "${parameters[@]}" --threads "$PNR_JOBS" --reset rst_n --same-polarity \
     "${libs[@]}" "${dont_use[@]}" \
     --sdc "$PNR_SDC" \
     --stages "$eq_dir/in/stages" \
-    --stat "$synth_dir/$unit.stat" \
-    -o "$synth_dir/$unit.v" \
+    --stat "$synth_dir/$module.stat" \
+    -o "$synth_dir/$module.v" \
     -f "$RTL_FILELIST" > "$synth_dir/synth.log" 2>&1 || return 1
   grep -h 'FLOW-04[0246]' "$synth_dir/synth.log"
   return 0
 }
 
 reference() {
-  gatesyn ref --top "$unit" "${libs[@]}" --threads "$PNR_JOBS" \
+  measured gatesyn ref --top "$module" "${parameters[@]}" "${libs[@]}" --threads "$PNR_JOBS" \
     --findings "$eq_dir/in/ref.found" \
     -o "$eq_dir/in/ref.v" \
     -f "$RTL_FILELIST" > "$eq_dir/ref.log" 2>&1
 }
 
 layout() {
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" \
+  measured env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/$PNR_CONFIG" \
-    DESIGN_NAME="$unit" \
+    DESIGN_NAME="$module" \
+    DMT_UNIT="$unit" \
     WORK_HOME="$flow_dir" \
     OPENROAD_EXE="$(command -v laypnr)" \
-    SYNTH_NETLIST_FILES="$synth_dir/$unit.v" \
+    SYNTH_NETLIST_FILES="$synth_dir/$module.v" \
     NUM_CORES="$PNR_JOBS" > "$flow_dir/flow.log" 2>&1
 }
 
@@ -85,8 +106,8 @@ equivalence() {
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/routed.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
-verilog_design2_top: '$unit'
+verilog_design1_top: '$module'
+verilog_design2_top: '$module'
 liberty_files: [${liberty%, }]
 mode: replace
 golden_x: free
@@ -96,7 +117,7 @@ hints: ['in/stages']
 budget_wall_s: $PNR_EQ_BUDGET
 report_json: 'report.json'
 EOF
-  (cd "$eq_dir" && eqcheck --config job.yaml > eqcheck.log 2>&1)
+  (cd "$eq_dir" && measured eqcheck --config job.yaml > eqcheck.log 2>&1)
   local status=$?
   tail -n 3 "$eq_dir/eqcheck.log"
   return $status
@@ -104,7 +125,7 @@ EOF
 
 status=0
 if step synth synthesize; then
-  note synth_cells "$(awk '/ cells$/ {print $1; exit}' "$synth_dir/$unit.stat")"
+  note synth_cells "$(awk '/ cells$/ {print $1; exit}' "$synth_dir/$module.stat")"
 else
   echo "pnr: $unit: synthesis failed, see $synth_dir/synth.log" >&2
   note result fail
@@ -131,6 +152,8 @@ else
   note equivalence not_run
   status=1
 fi
+
+note peak_memory_mb "$(awk '/^[0-9]+$/ && $1 > peak {peak = $1} END {printf "%d", peak / 1024}' "$memory_log")"
 
 if [ $status -eq 0 ]; then
   note result pass

@@ -34,6 +34,25 @@ export MACRO_PLACE_HALO = 2 2
 # die hold at the default spacing of two tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# The exact-match engine of table 2 is 192 RAM macros. At the default
+# utilization its die is 1.3 mm wide and its clock tree reaches 1.5 ns, which
+# leaves no time for paths to the ports, so the die is packed tighter and the
+# tree is built from stronger buffers.
+ifeq ($(DMT_UNIT),dmt_em_engine_t2)
+export CORE_UTILIZATION = 60
+export CTS_BUF_LIST = BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R
+endif
+
+# In units with RAM macros the clock tree reaches the registers 200 to 450 ps
+# after the port, so every input needs up to 400 ps of hold delay. That is
+# more buffers than the repair after the clock tree may insert by default (the
+# ACL memory unit stopped at 4,396), so a second hold repair runs with a larger
+# allowance.
+HOLD_REPAIR_UNITS = dmt_acl_memory dmt_lpm_level_% dmt_em_engine_t2 dmt_em_engine_t4
+ifneq ($(filter $(HOLD_REPAIR_UNITS),$(DMT_UNIT)),)
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold_repair.tcl
+endif
+
 # timing repair
 export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 5

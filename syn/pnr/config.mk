@@ -34,6 +34,16 @@ export MACRO_PLACE_HALO = 2 2
 # die hold at the default spacing of two tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# The update command unit (4,401 port bits) and the update router (47,813)
+# have more ports than the edges of a die at the default utilization hold, so
+# their dies are set by the pin count instead of the cells.
+ifeq ($(DMT_UNIT),dmt_upd_command)
+export CORE_UTILIZATION = 20
+endif
+ifeq ($(DMT_UNIT),dmt_upd_router)
+export CORE_UTILIZATION = 0.6
+endif
+
 # The exact-match engine of table 2 is 192 RAM macros. At the default
 # utilization its die is 1.3 mm wide and its clock tree reaches 1.5 ns, which
 # leaves no time for paths to the ports, so the die is packed tighter and the

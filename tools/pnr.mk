@@ -6,7 +6,15 @@ PNR_DIR = $(BUILD_DIR)/pnr
 PNR_CONFIG = syn/pnr/config.mk
 PNR_SDC = syn/pnr/constraint.sdc
 PNR_UNIT_TABLE = syn/pnr/units.txt
-PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_key_builder dmt_bundle_ctrl dmt_em_engine dmt_buddy_alloc
+PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_bundle_ctrl \
+	dmt_key_builder dmt_key_builder_t1 dmt_key_builder_t2 dmt_key_builder_t3 dmt_key_builder_t4 \
+	dmt_sequencer \
+	dmt_em_engine dmt_em_engine_t2 dmt_em_engine_t4 \
+	dmt_acl_memory dmt_acl_priority dmt_acl_stash \
+	$(foreach level,0 1 2 3 4 5 6 7,dmt_lpm_level_$(level)) \
+	dmt_upd_command dmt_upd_router dmt_em_update dmt_acl_update \
+	dmt_lpm_walk dmt_lpm_copy dmt_lpm_plan dmt_lpm_space dmt_lpm_space_level0 dmt_lpm_space_result \
+	dmt_buddy_alloc dmt_buddy_alloc_level0 dmt_buddy_alloc_result
 PNR_JOBS ?= $(JOBS)
 PNR_EQ_BUDGET ?= 3600
 PNR_CELL_LIBS = $(SYNTH_CELL_LIBS)

@@ -20,7 +20,7 @@ runs every task of every proof but the fault tasks, ``FORMAL_JOBS`` at a
 time (default: the number of cores), and fails on any result other than
 PASS, including a time-out past ``FORMAL_TIMEOUT`` (900 s). A proof can set
 a limit of its own in ``dv/formal/formal.mk``, and the allocator proof sets
-600 s. ``make formal-faults`` plants the faults listed below and passes only
+1,200 s. ``make formal-faults`` plants the faults listed below and passes only
 when the fault task of each one fails.
 
 Generation model

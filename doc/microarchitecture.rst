@@ -416,7 +416,11 @@ forwarding.
 A free reads, for its own order and every order above it, the word that holds
 the buddy of the block's ancestor at that order, merges up to the first order
 whose buddy is taken, and registers the changed words in the write registers
-that an allocation's prepare step also loads. They are written back in the
+that an allocation's prepare step also loads. Each order decides its write
+from the AND of the buddy bits of the orders below it, not from a carry
+passed through the orders, and the bit positions of the freed block and its
+buddy come from the registered base, so that only the merge decision arrives
+late at the write registers. They are written back in the
 next cycle. Every allocation and every free changes exactly one bit of each
 word it writes. Flop bitmaps are read one cycle after the free, or three
 cycles after it in the result allocator, at a word address registered in the
@@ -426,7 +430,8 @@ two address the same word (for a pair, the same row), and frees of buddies
 back to back merge. In the result allocator a free issues its RAM reads in the
 cycle after it, and the words come back two cycles later. Each RAM bitmap
 holds its last write and forwards it to a read of the same word, which covers
-the one write that a read can miss. A write that meets a read is issued in the
+the one write that a read can miss. The forwarding select is a register,
+loaded from the next values of the write and read addresses. A write that meets a read is issued in the
 next cycle.
 
 Free ready is high in every cycle in which no allocation runs, except in the

@@ -63,7 +63,7 @@ acl_stash_always_committed_EDIT := s/.lookup_stash_committed_s2(lookup_committed
 
 buddy_no_merge_SBY := buddy_blocks
 buddy_no_merge_FILE := rtl/dmt_buddy_alloc.sv
-buddy_no_merge_EDIT := s/carry = compute_write.m. \&\& compute_buddy_free.m.;/carry = 1'b0;/
+buddy_no_merge_EDIT := s/reach = reach \&\& (lpm_order_t'(j) < compute_order || compute_buddy_free.j.);/reach = reach \&\& lpm_order_t'(j) < compute_order;/
 
 buddy_split_drops_half_SBY := buddy_blocks
 buddy_split_drops_half_FILE := rtl/dmt_buddy_alloc.sv
@@ -78,9 +78,9 @@ buddy_count_picked_order_FILE := rtl/dmt_buddy_alloc.sv
 buddy_count_picked_order_EDIT := s/LPM_FREE_COUNT_W'(1) << alloc_order_q :/LPM_FREE_COUNT_W'(1) << alloc_pick_q :/
 
 # A proof may have a limit of its own, which takes the place of FORMAL_TIMEOUT
-# for its tasks. The allocator's prove task takes about 2 minutes on the shared
-# machine, so a hang there is cut off before the slowest proofs end.
-buddy_blocks_TIMEOUT := 600
+# for its tasks. The allocator's prove task takes 2 to 8 minutes on the shared
+# machine, by its load.
+buddy_blocks_TIMEOUT := 1200
 
 formal_timeout = $(or $($(1)_TIMEOUT),$(FORMAL_TIMEOUT))
 

@@ -607,9 +607,9 @@ group                            module                    bits    kept in flops
 route private marks             ``dmt_lpm_space``         15,360  one bit per block base of levels 0 to 7, each
                                                                    level under 4,096 bits and all cleared at the
                                                                    end of each walk
-route allocator bitmaps          ``dmt_buddy_alloc``       30,953  summaries and flop orders of the nine
+route allocator bitmaps          ``dmt_buddy_alloc``       34,103  summaries and flop orders of the nine
                                                                    allocators, read by every allocation and free
-                                                                   (registers of the instances, from the last run)
+                                                                   (all registers of the instances, ``make synth``)
 ACL read data registers          ``dmt_ram_sp``            57,344  output register of the two-cycle read of the
                                                                    ACL memories, a pipeline stage
 ACL update read data             ``dmt_acl_router``        28,672  the 64 ways of the operation's table, registered

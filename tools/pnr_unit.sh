@@ -102,6 +102,10 @@ equivalence() {
   cp "$results/6_final.v" "$eq_dir/in/routed.v" || return 1
   local liberty
   liberty=$(printf "'%s', " $PNR_CELL_LIBS $PNR_MACRO_LIBS)
+
+  # eqcheck refuses a clock that is not a port, so a unit without registers names none
+  local clock="clock: ['clk']"
+  grep -q '^ *input clk;' "$eq_dir/in/routed.v" || clock=""
   cat > "$eq_dir/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -112,7 +116,7 @@ liberty_files: [${liberty%, }]
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['clk']
+$clock
 hints: ['in/stages']
 budget_wall_s: $PNR_EQ_BUDGET
 report_json: 'report.json'

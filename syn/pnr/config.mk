@@ -34,11 +34,21 @@ export MACRO_PLACE_HALO = 2 2
 # die hold at the default spacing of two tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The update command unit (4,401 port bits) and the update router (47,813)
-# have more ports than the edges of a die at the default utilization hold, so
-# their dies are set by the pin count instead of the cells.
+# The update command unit (4,401 port bits), the route walk unit (19,434), the
+# route copy unit (32,664) and the update router (47,813) have more ports than
+# the edges of a die at the default utilization hold, so their dies are set by
+# the pin count instead of the cells.
 ifeq ($(DMT_UNIT),dmt_upd_command)
 export CORE_UTILIZATION = 20
+endif
+
+# A die sized for the route walk and copy units on one layer pair (8% and 7%)
+# put the clock tree 500 ps behind the ports, more hold delay than the repair
+# could insert, so their pins take two layer pairs on a smaller die.
+ifneq ($(filter dmt_lpm_walk dmt_lpm_copy,$(DMT_UNIT)),)
+export CORE_UTILIZATION = 25
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
 ifeq ($(DMT_UNIT),dmt_upd_router)
 export CORE_UTILIZATION = 0.6
@@ -57,8 +67,10 @@ endif
 # after the port, so every input needs up to 400 ps of hold delay. That is
 # more buffers than the repair after the clock tree may insert by default (the
 # ACL memory unit stopped at 4,396), so a second hold repair runs with a larger
-# allowance.
-HOLD_REPAIR_UNITS = dmt_acl_memory dmt_lpm_level_% dmt_em_engine_t2 dmt_em_engine_t4
+# allowance. The route walk and copy units have no macros but dies sized by
+# their pins, and need the same.
+HOLD_REPAIR_UNITS = dmt_acl_memory dmt_lpm_level_% dmt_em_engine_t2 dmt_em_engine_t4 \
+	dmt_lpm_walk dmt_lpm_copy
 ifneq ($(filter $(HOLD_REPAIR_UNITS),$(DMT_UNIT)),)
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold_repair.tcl
 endif

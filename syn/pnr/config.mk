@@ -42,9 +42,10 @@ ifeq ($(DMT_UNIT),dmt_upd_command)
 export CORE_UTILIZATION = 20
 endif
 
-# A die sized for the route walk and copy units on one layer pair (8% and 7%)
-# put the clock tree 500 ps behind the ports, more hold delay than the repair
-# could insert, so their pins take two layer pairs on a smaller die.
+# On dies sized for the route walk and copy units on one layer pair (8% and
+# 7%) both needed more hold delay than the repair could insert (the clock tree
+# of the copy unit reached its registers up to 516 ps after the ports), so
+# their pins take two layer pairs on a smaller die.
 ifneq ($(filter dmt_lpm_walk dmt_lpm_copy,$(DMT_UNIT)),)
 export CORE_UTILIZATION = 25
 export IO_PLACER_H = M4 M6

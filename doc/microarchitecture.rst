@@ -604,7 +604,7 @@ stays in flops.
 ===============================  ========================  ======  ==============================================
 group                            module                    bits    kept in flops because
 ===============================  ========================  ======  ==============================================
-route private marks             ``dmt_lpm_space``         15,360  one bit per block base of levels 0 to 7, each
+route private marks              ``dmt_lpm_space``         15,360  one bit per block base of levels 0 to 7, each
                                                                    level under 4,096 bits and all cleared at the
                                                                    end of each walk
 route allocator bitmaps          ``dmt_buddy_alloc``       34,103  summaries and flop orders of the nine

@@ -82,8 +82,9 @@ completion statuses                            top_failed_bundles, top_acl, top_
                                                top_route_exhaust
 commit point                                   top_commit_timing, top_route_commit,         ``commit_offset.*``
                                                top_commit_point_* (five rows)
-next OPEN within 2N + 256 cycles               top_reopen, top_reopen_acl, top_trie_reopen,
-                                               top_route_reopen, top_sweep_reopen
+next OPEN within 2N + 256 cycles               top_reopen, top_reopen_acl,
+                                               top_trie_reopen, top_route_reopen,
+                                               top_sweep_reopen
 route table free space and the delete reserve  top_trie_level_full, top_trie_grow_abort,
                                                top_trie_all_roots,
                                                top_trie_failed_first_order,

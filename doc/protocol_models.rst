@@ -570,7 +570,7 @@ depth 112 for the controller. Every planted fault is caught.
    ========================== ========================= ============================================== ================================= ===== =====
    ``live_owner``             ``dmt_em_engine.sv``      flags compared at s3 against the live F        ``a_result_matches_generation``   11    26 s
                                                         instead of the F sampled at the read
-   ``pending_delete_visible`` ``dmt_em_match.sv``       pending-delete visible to the owner            ``a_result_matches_generation``   15    37 s
+   ``pending_delete_visible`` ``dmt_pkg.sv``            pending-delete visible to the owner            ``a_result_matches_generation``   15    37 s
                                                         generation
    ``write_in_lookup_slot``   ``dmt_slot_arbiter.sv``   maintenance granted in the lookup read cycle   ``a_placement``                   5     19 s
    ``drain_cut_short``        ``dmt_bundle_ctrl.sv``    drain counter loaded 10 cycles short           ``a_sweep_after_drain``           102   12 s

@@ -99,12 +99,7 @@ module dmt_acl_stash
 
   always_comb begin
     for (int i = 0; i < ACL_STASH; i++) begin
-      case (snapshot_flags_s3[i])
-        FLAGS_ACTIVE:         visible_s3[i] = 1'b1;
-        FLAGS_PENDING_ADD:    visible_s3[i] = committed_s3;
-        FLAGS_PENDING_DELETE: visible_s3[i] = !committed_s3;
-        default:              visible_s3[i] = 1'b0;
-      endcase
+      visible_s3[i] = entry_visible(snapshot_flags_s3[i], committed_s3);
     end
   end
 

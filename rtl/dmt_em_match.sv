@@ -10,18 +10,6 @@ module dmt_em_match
     output logic                     entry_match
 );
 
-  logic entry_visible;
-
-  // pending flags count as committed only for packets of the owner generation
-  always_comb begin
-    case (entry_flags)
-      FLAGS_ACTIVE:         entry_visible = 1'b1;
-      FLAGS_PENDING_ADD:    entry_visible = lookup_committed;
-      FLAGS_PENDING_DELETE: entry_visible = !lookup_committed;
-      default:              entry_visible = 1'b0;
-    endcase
-  end
-
-  assign entry_match = entry_visible && (entry_key == lookup_key);
+  assign entry_match = entry_visible(entry_flags, lookup_committed) && (entry_key == lookup_key);
 
 endmodule

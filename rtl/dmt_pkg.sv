@@ -303,4 +303,14 @@ package dmt_pkg;
     return (KEY_BYTES[table_index] + 7) / 8;
   endfunction
 
+  // pending flags count as committed only for packets of the owner generation
+  function automatic logic entry_visible(entry_flags_t flags, logic lookup_committed);
+    case (flags)
+      FLAGS_ACTIVE:         return 1'b1;
+      FLAGS_PENDING_ADD:    return lookup_committed;
+      FLAGS_PENDING_DELETE: return !lookup_committed;
+      default:              return 1'b0;
+    endcase
+  endfunction
+
 endpackage

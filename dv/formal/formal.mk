@@ -18,8 +18,8 @@ live_owner_EDIT := s/lookup_committed_s2 <= lookup_committed_s1;/lookup_committe
 	s/(lookup_committed_s3),/(lookup_committed_s3 == bundle_em_flag_parity),/
 
 pending_delete_visible_SBY := em_flags
-pending_delete_visible_FILE := rtl/dmt_em_match.sv
-pending_delete_visible_EDIT := s/FLAGS_PENDING_DELETE: entry_visible = !lookup_committed;/FLAGS_PENDING_DELETE: entry_visible = lookup_committed;/
+pending_delete_visible_FILE := rtl/dmt_pkg.sv
+pending_delete_visible_EDIT := s/FLAGS_PENDING_DELETE: return !lookup_committed;/FLAGS_PENDING_DELETE: return lookup_committed;/
 
 write_in_lookup_slot_SBY := em_flags
 write_in_lookup_slot_FILE := rtl/dmt_slot_arbiter.sv

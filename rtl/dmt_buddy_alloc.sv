@@ -71,6 +71,15 @@ module dmt_buddy_alloc
     return pair_upper(order) ? UPPER_SHIFT : BIT_INDEX_W;
   endfunction
 
+  // word address and bit of the block at an order that holds a base
+  function automatic logic [ADDRESS_W-1:0] block_word(logic [ADDRESS_W-1:0] base, int order);
+    return (base >> order) >> word_shift(order);
+  endfunction
+
+  function automatic logic [BIT_INDEX_W-1:0] block_bit(logic [ADDRESS_W-1:0] base, int order);
+    return BIT_INDEX_W'(base >> order) & BIT_INDEX_W'((1 << word_shift(order)) - 1);
+  endfunction
+
   // a RAM read takes two cycles, so frees spend two more cycles in the pipeline
   localparam int unsigned FREE_STAGES = HAS_RAM ? 3 : 1;
 
@@ -389,12 +398,10 @@ module dmt_buddy_alloc
     localparam bit IN_RAM = order_in_ram(m);
     localparam int unsigned PARTNER = pair_lower(m) ? m + 1 : pair_upper(m) ? m - 1 : m;
 
-    logic [     ADDRESS_W-1:0] free_index;
     logic [BANK_ADDRESS_W-1:0] free_address;
     logic [   BIT_INDEX_W-1:0] free_position;
     logic                      free_merge;
     logic [        WORD_W-1:0] free_data;
-    logic [     ADDRESS_W-1:0] base_index;
     logic [BANK_ADDRESS_W-1:0] base_address;
     logic [   BIT_INDEX_W-1:0] base_position;
     logic [        WORD_W-1:0] prepare_data;
@@ -404,25 +411,21 @@ module dmt_buddy_alloc
     logic                      forward_q;
 
     // the block at this order that holds the freed block
-    assign free_index = compute_base >> m;
-    assign free_address = BANK_ADDRESS_W'(free_index >> SHIFT);
-    assign free_position = BIT_INDEX_W'(free_index) & BIT_INDEX_W'((1 << SHIFT) - 1);
+    assign free_address = BANK_ADDRESS_W'(block_word(compute_base, m));
+    assign free_position = block_bit(compute_base, m);
 
     // the block at this order that holds the allocated block
-    assign base_index = alloc_base_q >> m;
-    assign base_address = BANK_ADDRESS_W'(base_index >> SHIFT);
-    assign base_position = BIT_INDEX_W'(base_index) & BIT_INDEX_W'((1 << SHIFT) - 1);
+    assign base_address = BANK_ADDRESS_W'(block_word(alloc_base_q, m));
+    assign base_position = block_bit(alloc_base_q, m);
 
     if (IN_RAM) begin : g_ram_read
-      logic [     ADDRESS_W-1:0] issue_index;
       logic [BANK_ADDRESS_W-1:0] find_address;
 
       assign find_address = alloc_word_q[BANK_ADDRESS_W-1:0];
-      assign issue_index = free_base_q[0] >> m;
       assign bitmap_read_request[m] = (alloc_state_q == ALLOC_READ && alloc_pick_q == lpm_order_t'(m)) ||
           (free_valid_q[0] && free_order_q[0] <= lpm_order_t'(m));
       assign read_address = (alloc_state_q == ALLOC_READ) ?
-          find_address : BANK_ADDRESS_W'(issue_index >> SHIFT);
+          find_address : BANK_ADDRESS_W'(block_word(free_base_q[0], m));
     end else begin : g_flop_read
       logic [     ADDRESS_W-1:0] next_base;
       logic [BANK_ADDRESS_W-1:0] read_address_q;
@@ -436,7 +439,7 @@ module dmt_buddy_alloc
           read_address_q <= (alloc_state_q == ALLOC_WORD) ?
               pick_word_address[BANK_ADDRESS_W-1:0] : alloc_word_q[BANK_ADDRESS_W-1:0];
         end else begin
-          read_address_q <= BANK_ADDRESS_W'((next_base >> m) >> SHIFT);
+          read_address_q <= BANK_ADDRESS_W'(block_word(next_base, m));
         end
       end
 
@@ -450,7 +453,7 @@ module dmt_buddy_alloc
     // that comes next; a commit is never followed by a free in this stage.
     always_ff @(posedge clk) begin
       forward_q <= (compute_write[m] || compute_write[PARTNER]) &&
-          free_address == BANK_ADDRESS_W'((free_next_base >> m) >> SHIFT);
+          free_address == BANK_ADDRESS_W'(block_word(free_next_base, m));
     end
 
     assign compute_word[m] = forward_q ? write_data_q : bitmap_read_data[m];

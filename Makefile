@@ -52,6 +52,10 @@ COVERAGE_TIMEOUT ?= 1200
 
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 600
+FAULTS_TABLE := dv/mutants/faults.tsv
+FAULTS ?=
+# FAULT_CHECKERS=off runs the faults without the bound checkers
+FAULT_CHECKERS ?= on
 
 SYNTH_DIR = $(BUILD_DIR)/synth
 
@@ -80,6 +84,7 @@ help:
 	@echo "make capacity  the route table's capacity fills of $(CAPACITY_LIST) (not in CI)"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   the mutants of $(MUTANTS_TABLE) in state ci"
+	@echo "make faults    the hand-placed faults of $(FAULTS_TABLE) (FAULTS='a b' plants some of them, not in CI)"
 	@echo "make ci        lint, test, elab, mutants, formal and coverage, as CI runs them"
 	@echo "make check-tools   the tools that make ci needs, with their versions"
 	@echo "make model     the protocol models (not in CI)"
@@ -135,6 +140,13 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANTS_TABLE) --state ci \
 	  --sim '$(SIM_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
 	  --build $(BUILD_DIR)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+
+faults:
+	@mkdir -p $(BUILD_DIR)/faults
+	$(PYTHON) dv/mutants/faults.py --table $(FAULTS_TABLE) $(if $(FAULTS),--names $(FAULTS)) \
+	  --sim '$(SIM_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
+	  --build $(BUILD_DIR)/faults --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(filter off,$(FAULT_CHECKERS)),--unbound)
 
 check-tools:
 	@missing=0; \

@@ -48,6 +48,7 @@ module dmt_acl_engine
 
   // memory clear after reset
   logic                                                init_done;
+  logic                                                init_done_next;
   logic                                                clear_step;
   logic       [ACL_BUCKET_W-1:0]                       clear_bucket;
   logic       [ACL_MEMORIES-1:0]                       memory_init_ready;
@@ -101,6 +102,7 @@ module dmt_acl_engine
 
   // clear every bucket of every memory, one per cycle, then open the table
   assign clear_step = !init_done && (&memory_init_ready);
+  assign init_done_next = init_done || (clear_step && clear_bucket == ACL_BUCKET_W'(ACL_BUCKETS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,7 +110,7 @@ module dmt_acl_engine
       init_done    <= 1'b0;
     end else if (clear_step) begin
       clear_bucket <= clear_bucket + 1'b1;
-      init_done    <= (clear_bucket == ACL_BUCKET_W'(ACL_BUCKETS - 1));
+      init_done    <= init_done_next;
     end
   end
 
@@ -190,6 +192,7 @@ module dmt_acl_engine
         .rst_n                     (rst_n),
         .init_memory_clear         (!init_done),
         .init_memory_bucket        (clear_bucket),
+        .init_memory_done_next     (init_done_next),
         .memory_init_ready         (memory_init_ready[j]),
         .layout_memory_mask_write  (upd_acl_mask_write),
         .layout_memory_mask_index  (upd_acl_mask_index),

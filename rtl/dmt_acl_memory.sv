@@ -9,6 +9,7 @@ module dmt_acl_memory
     // clear after reset
     input  logic                    init_memory_clear,
     input  logic [ACL_BUCKET_W-1:0] init_memory_bucket,
+    input  logic                    init_memory_done_next,
     output logic                    memory_init_ready,
 
     // layout
@@ -51,6 +52,7 @@ module dmt_acl_memory
 
   // layout
   acl_owner_t                        owner_q;
+  logic                              owned_next;
   logic       [       ACL_KEY_W-1:0] memory_mask_q;
 
   // lookup
@@ -76,6 +78,7 @@ module dmt_acl_memory
   logic       [        ACL_WAYS-1:0] maint_way_enable;
   logic       [ACL_WAYS*ENTRY_W-1:0] maint_write_data;
   logic                              arb_maint_ready;
+  logic                              maint_ready_q;
   logic                              ram_request;
   logic                              ram_write;
   logic       [    ACL_BUCKET_W-1:0] ram_bucket;
@@ -162,7 +165,21 @@ module dmt_acl_memory
   end
 
   assign memory_init_ready = arb_maint_ready;
-  assign acl_upd_req_ready = !init_memory_clear && arb_maint_ready;
+
+  // The lookup read of the next cycle is known from s1 and the owner written
+  // now, so the ready leaves the unit from a register. It equals the
+  // arbiter's ready after the clear.
+  assign owned_next = layout_memory_owner_write ? layout_memory_owner.owned : owner_q.owned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_ready_q <= 1'b0;
+    end else begin
+      maint_ready_q <= init_memory_done_next && !(lookup_memory_valid_s1 && owned_next);
+    end
+  end
+
+  assign acl_upd_req_ready = maint_ready_q;
 
   dmt_slot_arbiter #(
       .ADDRESS_W  (ACL_BUCKET_W),

@@ -240,6 +240,10 @@ module dmt_acl_checker
     a_not_ready_before_init :
     assert property (!acl_init_done |-> !acl_upd_req_ready[j]);
 
+    // the registered ready must match the slot the lookup leaves free
+    a_ready_in_free_slot :
+    assert property (acl_upd_req_ready[j] == (acl_init_done && !memory_read_s2[j]));
+
     a_write_flags_legal :
     assert property (maint_accept[j] && upd_acl_req_write[j] |-> flags_legal(
         upd_acl_req_entry[j].flags

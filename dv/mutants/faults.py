@@ -11,11 +11,13 @@ or a run with no result catches nothing.
 import argparse
 import concurrent.futures
 import os
+import re
 import sys
 
 import run
 
 COLUMNS = ["name", "file", "old text", "new text", "tests", "note"]
+ERROR_RE = re.compile(r"\berror\b|TEST FAILED|assertion", re.IGNORECASE)
 
 
 def read_faults(path):
@@ -80,6 +82,25 @@ def prepare(root, folder, build, edits, unbound):
     return source, problem
 
 
+def first_error(log):
+    try:
+        with open(log, encoding="utf-8", errors="replace") as handle:
+            for text in handle:
+                if not text.startswith("$ ") and ERROR_RE.search(text):
+                    return text.strip()[:200]
+    except OSError:
+        pass
+    return ""
+
+
+def run_test(source, folder, test, args, limit):
+    results = run.run_tests(source, os.path.join(folder, test), [test], args, 1, limit)
+    status, detail, log, _ = results.get(test, ("no-result", "the runner wrote no result", "", 0))
+    if status == "fail":
+        detail = " ".join(part for part in (detail, first_error(log)) if part)
+    return test, status, detail, log
+
+
 def run_fault(name, fault, args, root, limits):
     folder = os.path.join(os.path.abspath(args.build), name)
     source, problem = prepare(root, folder, args.build, fault["edits"], args.unbound)
@@ -87,14 +108,11 @@ def run_fault(name, fault, args, root, limits):
         return {test: ("not planted", problem, "") for test in fault["tests"]}
 
     outcomes = {}
-    groups = {}
-    for test in fault["tests"]:
-        groups.setdefault(limits[test], []).append(test)
-    for number, (limit, tests) in enumerate(sorted(groups.items())):
-        results = run.run_tests(source, os.path.join(folder, f"run{number}"), tests, args,
-                                args.jobs, limit)
-        for test in tests:
-            status, detail, log, _ = results.get(test, ("no-result", "the runner wrote no result", "", 0))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_test, source, folder, test, args, limits[test])
+                   for test in fault["tests"]]
+        for future in concurrent.futures.as_completed(futures):
+            test, status, detail, log = future.result()
             outcomes[test] = (status, detail, log)
     return outcomes
 

@@ -521,6 +521,29 @@ bit  INT_STATUS      set by
 
 ``irq`` is high while any bit is set in both INT_STATUS and INT_ENABLE.
 
+Counter timing
+~~~~~~~~~~~~~~
+
+A counter read is placed by the cycle in which its read address is accepted.
+The table gives, for a key presented with ``hv_valid`` high in cycle k, the
+first such cycle whose read includes the key. A read accepted in an earlier
+cycle does not include it. The key's result is at the result port in cycle
+k + 96.
+
+=====================================  ==========================================  ==========
+counter                                counts the key when                         first read
+=====================================  ==========================================  ==========
+OVERRUN_COUNT                          it is dropped                               k + 2
+RESULT_COUNT                           its result is delivered                     k + 98
+DROP_COUNT, PUNT_COUNT                 its result has that disposition             k + 98
+LOOKUP_COUNT(t)                        its packet executed table t                 k + 96
+HIT_COUNT(t), MISS_COUNT(t)            its packet hit, or missed, in table t       k + 96
+=====================================  ==========================================  ==========
+
+The three counters of a table thus move in the same cycle, and
+``LOOKUP_COUNT(t)`` equals ``HIT_COUNT(t) + MISS_COUNT(t)`` (modulo 2^32) in
+every read.
+
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
 
@@ -576,8 +599,7 @@ counter event and read in one cycle            the read returns the value before
                                                cycle after it is seen at its port
 key counted by the tables it executed          a read accepted in or after the cycle in which
                                                the key's result is at its port sees the key in
-                                               LOOKUP, HIT and MISS; an earlier read may or
-                                               may not
+                                               LOOKUP, HIT and MISS; an earlier read does not
 key in the cycle after an accepted key         dropped and counted
 reset and anything                             reset wins
 =============================================  ===================================================

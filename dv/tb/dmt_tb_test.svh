@@ -116,7 +116,7 @@ class dmt_test;
       "reset_walks": test_reset_walks();
       "route_mix": test_route_mix();
       "acl_mix": test_acl_mix();
-      "counters": test_counters();
+      "counters", "counter_cycle": test_counters();
       "acl_capacity": test_acl_capacity();
       "acl_layout": test_acl_layout();
       "route_cover": test_route_cover();

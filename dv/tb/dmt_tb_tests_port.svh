@@ -526,6 +526,108 @@ task dmt_test::test_counters();
     check_register(16'h010);
   end
   quiesce();
+
+  // Table counters around the result of a lone key, a fresh key per read. Reads one cycle
+  // before the result and in its cycle are checked, and the first read that includes the key
+  // is then searched for and printed.
+  if (name == "counter_cycle") begin
+    string names[3] = '{"LOOKUP_COUNT", "HIT_COUNT", "MISS_COUNT"};
+    int checked = 0;
+    for (int t = 0; t < int'(TABLE_COUNT); t++)
+      for (int counter = 0; counter < 3; counter++) begin
+        int excluded = -int'(LATENCY) - 1;
+        int included = 3;
+        int queued[$] = '{-1, 0, 2};
+        bit failed = 1'b0;
+        while (!failed && (queued.size() > 0 || (included <= 2 && included - excluded > 1))) begin
+          dmt_axil_request request = new();
+          dmt_result predicted;
+          hv_t hv;
+          bit found = 1'b0;
+          int offset = queued.size() > 0 ? queued.pop_front() : (excluded + included) / 2;
+          bit check = offset inside {-1, 0};
+          longint key_cycle;
+          longint limit;
+          int unsigned count_before;
+          int unsigned count_after;
+          for (int tries = 0; tries < 4000 && !found; tries++) begin
+            hv = parser.make_hv();
+            predicted = model.predict(hv, '0, model.epoch);
+            found = predicted.executed[t] && (counter == 0 || predicted.hit[t] == (counter == 1));
+          end
+          if (!found) begin
+            dmt_report::error($sformatf("no key found for %s(%0d)", names[counter], t));
+            failed = 1'b1;
+            continue;
+          end
+          count_before = counter == 0 ? model.lookup_count[t] :
+              (counter == 1 ? model.hit_count[t] : model.miss_count[t]);
+          key_cycle = env.cycle + 8;
+          if (key_cycle < last_scheduled + 3) key_cycle = last_scheduled + 3;
+          parser.schedule[key_cycle] = hv;
+          last_scheduled = key_cycle;
+          request.address = 16'('h100 + 16 * t + 4 * counter);
+          request.not_before = key_cycle + longint'(LATENCY) + longint'(offset);
+          host.reads.push_back(request);
+          limit = request.not_before + 2000;
+          while (!request.done && !request.lost && env.cycle < limit) @(posedge vif.clk);
+          quiesce();
+          count_after = counter == 0 ? model.lookup_count[t] :
+              (counter == 1 ? model.hit_count[t] : model.miss_count[t]);
+          if (count_after != count_before + 1)
+            dmt_report::error($sformatf(
+                              "the model counted %0d for the key of cycle %0d in %s(%0d), 1 intended",
+                              count_after - count_before,
+                              key_cycle,
+                              names[counter],
+                              t
+                              ));
+          if (!request.done || request.address_cycle != request.not_before ||
+              request.response !== 2'b00 ||
+              !(request.read_data inside {count_before, count_before + 1})) begin
+            dmt_report::error($sformatf(
+                              "read of %s(%0d) for the key of cycle %0d: done %0b, taken at cycle %0d for %0d, response %0d, data %0d, %0d before the key",
+                              names[counter],
+                              t,
+                              key_cycle,
+                              request.done,
+                              request.address_cycle,
+                              request.not_before,
+                              request.response,
+                              request.read_data,
+                              count_before
+                              ));
+            failed = 1'b1;
+            continue;
+          end
+          if (request.read_data == count_before + 1) begin
+            if (offset < included) included = offset;
+          end else if (offset > excluded) excluded = offset;
+          if (check) begin
+            checked++;
+            if ((request.read_data == count_before + 1) != (offset >= 0))
+              dmt_report::error($sformatf(
+                                "%s(%0d) read %0d in cycle %0d, %0d cycle(s) from the result of the key of cycle %0d, expected %0d",
+                                names[counter],
+                                t,
+                                request.read_data,
+                                request.address_cycle,
+                                offset,
+                                key_cycle,
+                                offset >= 0 ? count_before + 1 : count_before
+                                ));
+          end
+        end
+        if (!failed && included <= 2)
+          $display("MEASURE counters %s(%0d) first_read_including_at_result_plus=%0d", names[counter],
+                   t, included);
+        else if (!failed)
+          $display("MEASURE counters %s(%0d) not included by a read at the result plus 2",
+                   names[counter], t);
+      end
+    $display("MEASURE counters table_counter_checks=%0d", checked);
+    if (checked != 36) dmt_report::error($sformatf("%0d of 36 table counter reads checked", checked));
+  end
   $display(
       "MEASURE counters live_reads=%0d results=%0d drops=%0d punts=%0d overruns=%0d commits=%0d aborts=%0d fails=%0d",
       live_reads, model.result_count, model.drop_count, model.punt_count, model.overrun_count,

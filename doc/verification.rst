@@ -91,12 +91,14 @@ route table free space and the delete reserve  top_trie_level_full, top_trie_gro
                                                top_route_pressure_edge,
                                                top_route_pressure_race,
                                                top_route_pressure_fragment,
+                                               top_trie_history_short,
                                                top_trie_shrink_regrow and top_trie_history
                                                (``dv/tests_long.list``)
 one key every second cycle with no drop        top_full_rate
 overrun of keys closer than two cycles         top_overrun, top_counters
 completion back-pressure                       top_completion_backpressure
 registers, counters and interrupts             top_registers, top_counters, regs_header
+counter timing                                 top_counters, top_counters_cycle
 reset and initialization time                  top_reset, top_reset_walks,
                                                top_reset_walks_cuckoo
 fill to 90% with no failed insert              top_fill_t0, top_fill_t4                     ``occupancy.fill``
@@ -198,23 +200,37 @@ are all free can be handed out as one block.
 release and the counts after it. It has not been run on a design that
 allocates before the release is done, so it is not shown to fail on one.
 
+Counter timing
+--------------
+
+``top_counters`` reads every counter under traffic. A read of
+``OVERRUN_COUNT``, ``RESULT_COUNT``, ``DROP_COUNT`` or ``PUNT_COUNT`` must
+give exactly the events seen at the ports up to two cycles before the read,
+and a read of a table counter any count between the packets whose results
+have left and those that have entered. Reads accepted 0, 1 and 2 cycles
+after a dropped key and after a result check the boundary of the port
+counters.
+
+``top_counters_cycle`` runs the same traffic and then checks the boundary of
+the table counters with lone keys, one for every read. For each of the 18
+table counters it reads the counter in the cycle before a key's result and
+in the cycle of the result, and compares both reads with the model's count,
+which includes the key in the second read only. The key is chosen from the
+model's prediction so that it executes the table and, for ``HIT_COUNT`` or
+``MISS_COUNT``, hits or misses there. A design that counted the key one cycle
+early fails the first read, and one that counted it one cycle late fails the
+second. The row then searches for the first read that includes a key and
+prints it. On the present design that read comes 86, 74, 64, 31, 18 and 6
+cycles before the result for tables 0 to 5, the same for the three counters
+of a table, so the 18 reads before the result fail and the row is a known
+failure.
+
 Open points of the specification
 --------------------------------
 
 The interface specification leaves the following open, so no row checks
 them:
 
-* The cycle in which a packet's execution of table t is counted in
-  ``LOOKUP_COUNT(t)``, ``HIT_COUNT(t)`` and ``MISS_COUNT(t)``. The rule for
-  counter reads names a key or a result seen at its port, but a table is
-  executed inside the pipeline, and no counter counts accepted keys. The
-  specification should tie the count to a port event, for example the
-  second cycle after the packet's result is at the port, as for
-  ``RESULT_COUNT``. It should also say whether the three counters of one
-  table move in the same cycle, so that ``LOOKUP_COUNT(t)`` equals
-  ``HIT_COUNT(t) + MISS_COUNT(t)`` in every read. ``top_counters`` therefore
-  accepts any count between the packets that have left and those that have
-  entered.
 * When the slot of a deleted ACL rule is free again. The exact-match tables
   keep it until the sweep after the commit, and ``top_acl_stash_full`` takes
   the same for a committed ACL rule, whose slot the committed set still

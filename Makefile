@@ -76,7 +76,7 @@ ifneq ($(wildcard $(MODELS_MK)),)
 include $(MODELS_MK)
 endif
 
-.PHONY: help check-tools lint test capacity elab model mutants synth ci coverage formal pnr pnr-units pnr-gate clean
+.PHONY: help check-tools lint test capacity elab model mutants faults synth ci coverage formal pnr pnr-units pnr-gate clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on every shipped build"
@@ -93,7 +93,8 @@ help:
 	@echo "               at least 90% of each, and every required bin of the verification plan hit"
 	@echo "make formal    the SymbiYosys proofs of dv/formal (make formal-faults plants their faults)"
 	@echo "make pnr       synthesis, layout and equivalence of each unit of PNR_UNITS, and the gate-level test"
-	@echo "make pnr-units the layout of PNR_UNITS alone; make pnr-gate the gate-level test alone"
+	@echo "make pnr-units the layout of PNR_UNITS alone, PNR_PARALLEL units at once with PNR_JOBS threads each;"
+	@echo "               make pnr-gate the gate-level test alone"
 	@echo "make clean     remove $(BUILD_DIR)"
 	@echo "Output goes to BUILD_DIR ($(BUILD_DIR)); the tools of each step are listed in tools/README.rst."
 
@@ -193,14 +194,29 @@ pnr-units:
 	@mkdir -p $(PNR_DIR)
 	@$(FLOW_PNR_VERSIONS)
 	@rm -f $(PNR_DIR)/summary.txt
+	@$(MAKE) --no-print-directory -j $(PNR_PARALLEL) --output-sync=target \
+	  $(addprefix pnr-unit-,$(PNR_UNITS))
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
-	  start=$$SECONDS; \
-	  $(PNR_UNIT_CMD) $$unit $(PNR_DIR)/$$unit || status=1; \
-	  echo "wall_seconds $$((SECONDS - start))" >> $(PNR_DIR)/$$unit/figures.txt; \
-	  sed "s/^/$$unit /" $(PNR_DIR)/$$unit/figures.txt >> $(PNR_DIR)/summary.txt; \
+	  if [ -f $(PNR_DIR)/$$unit/figures.txt ]; then \
+	    sed "s/^/$$unit /" $(PNR_DIR)/$$unit/figures.txt >> $(PNR_DIR)/summary.txt; \
+	  else \
+	    echo "$$unit result missing" >> $(PNR_DIR)/summary.txt; \
+	  fi; \
+	  grep -qx 'result pass' $(PNR_DIR)/$$unit/figures.txt 2>/dev/null || status=1; \
+	  grep -qx 'exit_status 0' $(PNR_DIR)/$$unit/figures.txt 2>/dev/null || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr-units: failed, see $(PNR_DIR)/summary.txt" >&2; exit 1; fi
+
+# A unit that fails does not stop the others. Its result and exit status go to
+# its figures, which pnr-units reads.
+pnr-unit-%:
+	@mkdir -p $(PNR_DIR)
+	@start=$$SECONDS; status=0; \
+	$(PNR_UNIT_CMD) $* $(PNR_DIR)/$* || status=$$?; \
+	mkdir -p $(PNR_DIR)/$*; \
+	echo "exit_status $$status" >> $(PNR_DIR)/$*/figures.txt; \
+	echo "wall_seconds $$((SECONDS - start))" >> $(PNR_DIR)/$*/figures.txt
 
 # the gate-level test takes the netlist of make synth, which it rebuilds if the RTL is newer
 $(SYNTH_DIR)/$(TOP).v: $(shell sed -e 's://.*::' $(RTL_FILELIST)) $(SDC)

@@ -34,46 +34,12 @@ export MACRO_PLACE_HALO = 2 2
 # die hold at the default spacing of two tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The update command unit (4,401 port bits), the route walk unit (19,434), the
-# route copy unit (32,664) and the update router (47,813) have more ports than
-# the edges of a die at the default utilization hold, so their dies are set by
-# the pin count instead of the cells.
+# Dies sized for their port count
+# A unit whose port bits need more die edge than its cells at 40% give is set
+# to a lower utilization, and its pins take two layer pairs.
+# dmt_upd_command: 4,401 port bits stopped pin placement at 40% (PPL-0024)
 ifeq ($(DMT_UNIT),dmt_upd_command)
 export CORE_UTILIZATION = 20
-endif
-
-# On dies sized for the route walk and copy units on one layer pair (8% and
-# 7%) both needed more hold delay than the repair could insert (the clock tree
-# of the copy unit reached its registers up to 516 ps after the ports), so
-# their pins take two layer pairs on a smaller die.
-ifneq ($(filter dmt_lpm_walk dmt_lpm_copy,$(DMT_UNIT)),)
-export CORE_UTILIZATION = 25
-export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M5 M7
-endif
-ifeq ($(DMT_UNIT),dmt_upd_router)
-export CORE_UTILIZATION = 0.6
-endif
-
-# The exact-match engine of table 2 is 192 RAM macros. At the default
-# utilization its die is 1.3 mm wide and its clock tree reaches 1.5 ns, which
-# leaves no time for paths to the ports, so the die is packed tighter and the
-# tree is built from stronger buffers.
-ifeq ($(DMT_UNIT),dmt_em_engine_t2)
-export CORE_UTILIZATION = 60
-export CTS_BUF_LIST = BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R
-endif
-
-# In units with RAM macros the clock tree reaches the registers 200 to 450 ps
-# after the port, so every input needs up to 400 ps of hold delay. That is
-# more buffers than the repair after the clock tree may insert by default (the
-# ACL memory unit stopped at 4,396), so a second hold repair runs with a larger
-# allowance. The route walk and copy units have no macros but dies sized by
-# their pins, and need the same.
-HOLD_REPAIR_UNITS = dmt_acl_memory dmt_lpm_level_% dmt_em_engine_t2 dmt_em_engine_t4 \
-	dmt_lpm_walk dmt_lpm_copy
-ifneq ($(filter $(HOLD_REPAIR_UNITS),$(DMT_UNIT)),)
-export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold_repair.tcl
 endif
 
 # timing repair

@@ -6,6 +6,35 @@ foreach corner $::env(CORNERS) {
   puts $signoff_file [format "hold_slack %s %.2f" $corner [sta::worst_slack -min -corner $corner]]
 }
 
+# clock insertion delay per corner
+# The earliest and latest arrival of the first rising-edge latency line of the
+# report, which is the clock at register clock pins.
+proc clock_latency_range { corner } {
+  sta::redirect_string_begin
+  report_clock_latency -clock [get_clocks clk] -corner $corner -digits 2
+  set text [sta::redirect_string_end]
+  set rising 0
+  foreach line [split $text "\n"] {
+    if { [string match "rise -> rise*" [string trim $line]] } {
+      set rising 1
+    } elseif { $rising && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $line -> earliest latest] } {
+      return [list $earliest $latest]
+    }
+  }
+  return {}
+}
+
+if { [llength [get_ports -quiet clk]] > 0 } {
+  foreach corner $::env(CORNERS) {
+    set range [clock_latency_range $corner]
+    if { [llength $range] == 2 } {
+      puts $signoff_file [format "clock_latency %s %.2f %.2f" $corner {*}$range]
+    }
+  }
+} else {
+  puts $signoff_file "clock_port none"
+}
+
 # routed and unrouted signal nets
 set routed_nets 0
 set unrouted_nets {}
@@ -61,3 +90,20 @@ report_checks -path_delay max -corner WC -group_path_count 1 -fields {slew cap f
   > $::env(REPORTS_DIR)/6_worst_setup_WC.rpt
 report_checks -path_delay min -corner BC -group_path_count 1 -fields {slew cap fanout} \
   > $::env(REPORTS_DIR)/6_worst_hold_BC.rpt
+
+# port paths at both corners
+set clock_ports [get_ports -quiet clk]
+set input_ports [all_inputs]
+if { [llength $clock_ports] > 0 } {
+  set input_ports [delete_from_list $input_ports $clock_ports]
+}
+set port_report $::env(REPORTS_DIR)/6_port_paths.rpt
+file delete $port_report
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -from $input_ports -path_delay $delay -corner $corner -format full_clock_expanded \
+      >> $port_report
+    report_checks -to [all_outputs] -path_delay $delay -corner $corner -format full_clock_expanded \
+      >> $port_report
+  }
+}

@@ -16,13 +16,21 @@ PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_bundle_ctrl \
 	dmt_lpm_walk dmt_lpm_copy dmt_lpm_plan dmt_lpm_space dmt_lpm_space_level0 dmt_lpm_space_result \
 	dmt_buddy_alloc dmt_buddy_alloc_level0 dmt_buddy_alloc_result
 PNR_JOBS ?= $(JOBS)
+# RTL revision to lay out, as a git revision; empty takes the working tree
+PNR_RTL_REV ?=
+# units laid out side by side, each with PNR_JOBS threads
+PNR_PARALLEL ?= 1
+# largest difference in ps between the measured WC insertion delay of a unit
+# and the latency of syn/pnr/units.txt
+PNR_LATENCY_MARGIN ?= 50
 PNR_EQ_BUDGET ?= 3600
 PNR_CELL_LIBS = $(SYNTH_CELL_LIBS)
 PNR_MACRO_LIBS = $(SYNTH_MACRO_LIBS)
 PNR_DONT_USE = $(SYNTH_DONT_USE)
 
 PNR_ENV = PNR_CONFIG='$(PNR_CONFIG)' PNR_SDC='$(PNR_SDC)' PNR_UNIT_TABLE='$(PNR_UNIT_TABLE)' \
-	RTL_FILELIST='$(RTL_FILELIST)' \
+	RTL_FILELIST='$(RTL_FILELIST)' PNR_LATENCY_MARGIN='$(PNR_LATENCY_MARGIN)' \
+	PNR_RTL_REV='$(PNR_RTL_REV)' \
 	PNR_JOBS='$(PNR_JOBS)' PNR_CELL_LIBS='$(PNR_CELL_LIBS)' PNR_MACRO_LIBS='$(PNR_MACRO_LIBS)' \
 	PNR_DONT_USE='$(PNR_DONT_USE)' FLOW_HOME='$(FLOW_HOME)' PNR_EQ_BUDGET='$(PNR_EQ_BUDGET)'
 PNR_UNIT_CMD = $(PNR_ENV) tools/pnr_unit.sh

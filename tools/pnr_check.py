@@ -2,8 +2,10 @@
 """Judge a finished layout from the reports of the flow.
 
 The layout fails on a missing report or section, a line that cannot be read,
-an unrouted net, a router DRC violation, or a negative setup or hold slack at
-any corner. The figures are appended to --figures as "name value" lines.
+an unrouted net, a router DRC violation, a negative setup or hold slack at
+any corner, or a WC clock insertion delay that differs from the assumed one by
+more than the margin. The figures are appended to --figures as "name value"
+lines.
 """
 
 import argparse
@@ -43,8 +45,12 @@ def read_signoff(path):
                 ended = True
             elif words[0] in ("setup_slack", "hold_slack") and len(words) == 3:
                 values[(words[0], words[1])] = float(words[2])
+            elif words[0] == "clock_latency" and len(words) == 4:
+                values[("clock_latency", words[1])] = (float(words[2]), float(words[3]))
             elif words[0] in SIGNOFF_KEYS and len(words) == 2:
                 values[words[0]] = float(words[1])
+            elif words == ["clock_port", "none"]:
+                values["clock_port"] = None
             elif words[0] == "unrouted_net" and len(words) == 2:
                 continue
             else:
@@ -55,8 +61,8 @@ def read_signoff(path):
     missing += [
         f"{kind} {corner}"
         for corner in CORNERS
-        for kind in ("setup_slack", "hold_slack")
-        if (kind, corner) not in values
+        for kind in ("setup_slack", "hold_slack", "clock_latency")
+        if (kind, corner) not in values and (kind != "clock_latency" or "clock_port" not in values)
     ]
     if missing:
         raise ReportError(f"{path} lacks {', '.join(missing)}")
@@ -84,6 +90,8 @@ def main():
     parser.add_argument("--reports", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--figures", required=True)
+    parser.add_argument("--assumed-latency", type=float, required=True)
+    parser.add_argument("--latency-margin", type=float, required=True)
     args = parser.parse_args()
 
     try:
@@ -104,6 +112,16 @@ def main():
         for kind in ("setup_slack", "hold_slack"):
             if values[(kind, corner)] < 0:
                 faults.append(f"{kind.replace('_', ' ')} {values[(kind, corner)]:.2f} ps at {corner}")
+    clocked = "clock_port" not in values
+    insertion = None
+    if clocked:
+        earliest, latest = values[("clock_latency", "WC")]
+        insertion = (earliest + latest) / 2
+    if clocked and abs(insertion - args.assumed_latency) > args.latency_margin:
+        faults.append(
+            f"clock insertion delay {insertion:.1f} ps at WC, assumed {args.assumed_latency:g} ps "
+            f"with a margin of {args.latency_margin:g} ps"
+        )
 
     with open(args.figures, "a", encoding="utf-8") as figures:
         for key in SIGNOFF_KEYS:
@@ -111,13 +129,26 @@ def main():
         for corner in CORNERS:
             for kind in ("setup_slack", "hold_slack"):
                 figures.write(f"{kind}_{corner} {values[(kind, corner)]:.2f}\n")
+        if clocked:
+            for corner in CORNERS:
+                earliest, latest = values[("clock_latency", corner)]
+                figures.write(f"clock_latency_{corner} {earliest:.1f} {latest:.1f}\n")
+            figures.write(f"clock_insertion_WC {insertion:.1f}\n")
         figures.write(f"drc {drc}\n")
 
+    clock = "no clock port"
+    if clocked:
+        wc_range = values[("clock_latency", "WC")]
+        bc_range = values[("clock_latency", "BC")]
+        clock = (
+            f"clock {wc_range[0]:.0f} to {wc_range[1]:.0f} ps at WC and {bc_range[0]:.0f} to "
+            f"{bc_range[1]:.0f} ps at BC (assumed {args.assumed_latency:g})"
+        )
     summary = (
         f"{int(values['cells'])} cells, {int(values['macros'])} macros, "
         f"setup {values[('setup_slack', 'WC')]:.1f}/{values[('setup_slack', 'BC')]:.1f} ps, "
         f"hold {values[('hold_slack', 'WC')]:.1f}/{values[('hold_slack', 'BC')]:.1f} ps (WC/BC), "
-        f"{int(values['routed_nets'])} routed nets, {drc} DRC"
+        f"{clock}, {int(values['routed_nets'])} routed nets, {drc} DRC"
     )
     print(f"pnr check: {summary}")
     if faults:

@@ -6,19 +6,6 @@ unit=$1
 output=$(realpath -m "$2")
 root=$(pwd)
 
-# module and parameters of the unit
-module=$unit
-parameters=()
-if [ -n "${PNR_UNIT_TABLE:-}" ]; then
-  read -r -a row < <(awk -v unit="$unit" '$1 == unit' "$PNR_UNIT_TABLE")
-  if [ ${#row[@]} -gt 0 ]; then
-    module=${row[1]}
-    for parameter in "${row[@]:2}"; do
-      parameters+=(-G "$parameter")
-    done
-  fi
-fi
-
 synth_dir=$output/synth
 flow_dir=$output/flow
 eq_dir=$output/eq
@@ -29,6 +16,20 @@ figures=$output/figures.txt
 rm -rf "$output"
 mkdir -p "$synth_dir" "$flow_dir" "$eq_dir/in"
 : > "$figures"
+
+# module, assumed clock latency and parameters of the unit
+read -r -a row < <(awk -v unit="$unit" '$1 == unit' "$PNR_UNIT_TABLE")
+if [ ${#row[@]} -lt 3 ] || ! [[ ${row[2]} =~ ^[0-9]+$ ]]; then
+  echo "pnr: $unit: no row with a module and a latency in $PNR_UNIT_TABLE" >&2
+  echo "result fail" > "$figures"
+  exit 1
+fi
+module=${row[1]}
+export DMT_CLOCK_LATENCY=${row[2]}
+parameters=()
+for parameter in "${row[@]:3}"; do
+  parameters+=(-G "$parameter")
+done
 
 note() {
   echo "$1 $2" >> "$figures"
@@ -62,22 +63,22 @@ for pattern in $PNR_DONT_USE; do
 done
 
 synthesize() {
-  measured gatesyn --top "$module" "${parameters[@]}" --threads "$PNR_JOBS" --reset rst_n --same-polarity \
+  (cd "$source_dir" && measured gatesyn --top "$module" "${parameters[@]}" --threads "$PNR_JOBS" --reset rst_n --same-polarity \
     "${libs[@]}" "${dont_use[@]}" \
-    --sdc "$PNR_SDC" \
+    --sdc "$root/$PNR_SDC" \
     --stages "$eq_dir/in/stages" \
     --stat "$synth_dir/$module.stat" \
     -o "$synth_dir/$module.v" \
-    -f "$RTL_FILELIST" > "$synth_dir/synth.log" 2>&1 || return 1
+    -f "$RTL_FILELIST") > "$synth_dir/synth.log" 2>&1 || return 1
   grep -h 'FLOW-04[0246]' "$synth_dir/synth.log"
   return 0
 }
 
 reference() {
-  measured gatesyn ref --top "$module" "${parameters[@]}" "${libs[@]}" --threads "$PNR_JOBS" \
+  (cd "$source_dir" && measured gatesyn ref --top "$module" "${parameters[@]}" "${libs[@]}" --threads "$PNR_JOBS" \
     --findings "$eq_dir/in/ref.found" \
     -o "$eq_dir/in/ref.v" \
-    -f "$RTL_FILELIST" > "$eq_dir/ref.log" 2>&1
+    -f "$RTL_FILELIST") > "$eq_dir/ref.log" 2>&1
 }
 
 layout() {
@@ -93,7 +94,7 @@ layout() {
 
 check_layout() {
   python3 "$root/tools/pnr_check.py" --reports "$reports" --logs "$flow_dir/logs/asap7/dmt/base" \
-    --figures "$figures"
+    --figures "$figures" --assumed-latency "$DMT_CLOCK_LATENCY" --latency-margin "$PNR_LATENCY_MARGIN"
 }
 
 # The equivalence checker refuses inputs in its working folder and paths
@@ -126,6 +127,25 @@ EOF
   tail -n 3 "$eq_dir/eqcheck.log"
   return $status
 }
+
+# RTL of a given revision, or of the working tree
+source_dir=$root
+if [ -n "${PNR_RTL_REV:-}" ]; then
+  source_dir=$output/source
+  mkdir -p "$source_dir"
+  if ! git -C "$root" archive "$PNR_RTL_REV" rtl | tar -x -C "$source_dir"; then
+    echo "pnr: $unit: cannot read the RTL of revision $PNR_RTL_REV" >&2
+    note result fail
+    exit 1
+  fi
+  note rtl_commit "$(git -C "$root" log -1 --format=%h "$PNR_RTL_REV" -- rtl)"
+else
+  note rtl_commit "$(git -C "$root" log -1 --format=%h -- rtl)"
+  if [ -n "$(git -C "$root" status --porcelain -- rtl)" ]; then
+    note rtl_tree modified
+  fi
+fi
+note clock_latency_assumed "$DMT_CLOCK_LATENCY"
 
 status=0
 if step synth synthesize; then

@@ -77,7 +77,12 @@ module dmt_acl_memory
   logic       [    ACL_BUCKET_W-1:0] maint_bucket;
   logic       [        ACL_WAYS-1:0] maint_way_enable;
   logic       [ACL_WAYS*ENTRY_W-1:0] maint_write_data;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                              arb_maint_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              lookup_free_next;
+  logic                              lookup_free_q;
   logic                              maint_ready_q;
   logic                              ram_request;
   logic                              ram_write;
@@ -164,21 +169,24 @@ module dmt_acl_memory
     end
   end
 
-  assign memory_init_ready = arb_maint_ready;
-
   // The lookup read of the next cycle is known from s1 and the owner written
-  // now, so the ready leaves the unit from a register. It equals the
-  // arbiter's ready after the clear.
+  // now, so both readies leave the unit from registers. They equal the
+  // arbiter's ready, the maintenance one after the clear and the clear one
+  // while no lookup runs.
   assign owned_next = layout_memory_owner_write ? layout_memory_owner.owned : owner_q.owned;
+  assign lookup_free_next = !(lookup_memory_valid_s1 && owned_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lookup_free_q <= 1'b1;
       maint_ready_q <= 1'b0;
     end else begin
-      maint_ready_q <= init_memory_done_next && !(lookup_memory_valid_s1 && owned_next);
+      lookup_free_q <= lookup_free_next;
+      maint_ready_q <= init_memory_done_next && lookup_free_next;
     end
   end
 
+  assign memory_init_ready = lookup_free_q;
   assign acl_upd_req_ready = maint_ready_q;
 
   dmt_slot_arbiter #(

@@ -47,7 +47,8 @@ module dmt_acl_checker
     input action_t [   ACL_MASKS-1:0]                       mask_action_s6,
     input logic    [   ACL_MASKS-1:0]                       mask_win_s6,
     input logic                                             stash_committed_s2,
-    input logic    [ACL_MEMORIES-1:0]                       memory_committed_s4
+    input logic    [ACL_MEMORIES-1:0]                       memory_committed_s4,
+    input logic    [ACL_MEMORIES-1:0]                       memory_arbiter_ready
 );
 
   localparam int unsigned COUNT_W = $clog2(ACL_MEMORIES * ACL_WAYS + ACL_STASH + 1);
@@ -244,6 +245,9 @@ module dmt_acl_checker
     a_ready_in_free_slot :
     assert property (acl_upd_req_ready[j] == (acl_init_done && !memory_read_s2[j]));
 
+    a_ready_as_arbiter :
+    assert property (acl_upd_req_ready[j] == (acl_init_done && memory_arbiter_ready[j]));
+
     a_write_flags_legal :
     assert property (maint_accept[j] && upd_acl_req_write[j] |-> flags_legal(
         upd_acl_req_entry[j].flags
@@ -353,5 +357,23 @@ bind dmt_acl_engine dmt_acl_checker u_dmt_acl_checker (
       g_memory[2].u_memory.lookup_memory_committed_s4,
       g_memory[1].u_memory.lookup_memory_committed_s4,
       g_memory[0].u_memory.lookup_memory_committed_s4
+    }),
+    .memory_arbiter_ready({
+      g_memory[15].u_memory.arb_maint_ready,
+      g_memory[14].u_memory.arb_maint_ready,
+      g_memory[13].u_memory.arb_maint_ready,
+      g_memory[12].u_memory.arb_maint_ready,
+      g_memory[11].u_memory.arb_maint_ready,
+      g_memory[10].u_memory.arb_maint_ready,
+      g_memory[9].u_memory.arb_maint_ready,
+      g_memory[8].u_memory.arb_maint_ready,
+      g_memory[7].u_memory.arb_maint_ready,
+      g_memory[6].u_memory.arb_maint_ready,
+      g_memory[5].u_memory.arb_maint_ready,
+      g_memory[4].u_memory.arb_maint_ready,
+      g_memory[3].u_memory.arb_maint_ready,
+      g_memory[2].u_memory.arb_maint_ready,
+      g_memory[1].u_memory.arb_maint_ready,
+      g_memory[0].u_memory.arb_maint_ready
     })
 );

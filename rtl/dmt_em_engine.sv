@@ -59,6 +59,7 @@ module dmt_em_engine
 
   // memory clear after reset
   logic                                       init_done;
+  logic                                       init_done_next;
   logic                                       clear_step;
   logic          [BUCKET_W-1:0]               clear_bucket;
 
@@ -92,6 +93,7 @@ module dmt_em_engine
 
   // banks
   logic          [EM_BANKS-1:0]               arb_maint_ready;
+  logic                                       maint_ready_q;
   logic          [EM_BANKS-1:0]               maint_arb_valid;
   logic          [EM_BANKS-1:0]               maint_arb_write;
   logic          [EM_BANKS-1:0][BUCKET_W-1:0] maint_arb_bucket;
@@ -115,6 +117,7 @@ module dmt_em_engine
 
   // clear every bucket of both banks, one per cycle, then open the table
   assign clear_step = !init_done && (&arb_maint_ready);
+  assign init_done_next = init_done || (clear_step && clear_bucket == BUCKET_W'(BUCKETS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,7 +125,7 @@ module dmt_em_engine
       init_done    <= 1'b0;
     end else if (clear_step) begin
       clear_bucket <= clear_bucket + 1'b1;
-      init_done    <= (clear_bucket == BUCKET_W'(BUCKETS - 1));
+      init_done    <= init_done_next;
     end
   end
 
@@ -130,6 +133,17 @@ module dmt_em_engine
 
   // key stage: both hashes
   assign lookup_start_s0 = seq_em_lookup_valid && init_done;
+
+  // A lookup at the key stage reads both banks in the next cycle, so the
+  // ready of both ports leaves the engine from one register. It equals the
+  // arbiter's ready after the clear.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_ready_q <= 1'b0;
+    end else begin
+      maint_ready_q <= init_done_next && !lookup_start_s0;
+    end
+  end
 
   for (genvar bank = 0; bank < EM_BANKS; bank++) begin : g_hash
     dmt_hash #(
@@ -252,7 +266,7 @@ module dmt_em_engine
       end
     end
 
-    assign em_upd_req_ready[bank] = init_done && arb_maint_ready[bank];
+    assign em_upd_req_ready[bank] = maint_ready_q;
 
     dmt_slot_arbiter #(
         .ADDRESS_W  (BUCKET_W),

@@ -213,6 +213,11 @@ module dmt_em_checker
     a_not_ready_before_init :
     assert property (@(posedge clk) disable iff (!rst_n) !em_init_done |-> !em_upd_req_ready[bank]);
 
+    // the registered ready must match the slot the lookup leaves free
+    a_ready_in_free_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        em_upd_req_ready[bank] == (em_init_done && !lookup_valid_s1));
+
     a_read_has_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_ram_request[bank] && !bank_ram_write[bank] |->

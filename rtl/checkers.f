@@ -9,6 +9,7 @@ rtl/checkers/dmt_em_checker.sv
 rtl/checkers/dmt_lpm_checker.sv
 rtl/checkers/dmt_lpm_space_checker.sv
 rtl/checkers/dmt_lpm_cow_checker.sv
+rtl/checkers/dmt_lpm_root_table_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
 rtl/checkers/dmt_buddy_checker.sv
 rtl/checkers/dmt_sequencer_checker.sv

@@ -13,6 +13,8 @@ rtl/dmt_acl_stash.sv
 rtl/dmt_acl_priority.sv
 rtl/dmt_acl_engine.sv
 rtl/dmt_lpm_level.sv
+rtl/dmt_lpm_root_table.sv
+rtl/dmt_lpm_result_table.sv
 rtl/dmt_lpm_engine.sv
 rtl/dmt_em_bucket_check.sv
 rtl/dmt_em_cuckoo_path.sv

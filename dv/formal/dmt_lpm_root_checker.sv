@@ -98,7 +98,7 @@ bind dmt_lpm_root_env dmt_lpm_root_checker #(
     .lookup_parity(lookup_parity),
     .lookup_root  (env_lookup_root),
     .lookup_expect(expect_pointer),
-    .walk_s2      (u_engine.walk_s2),
+    .walk_s2      (u_engine.u_root.walk_s2),
     .phase        (phase_q),
     .gen_parity   (gen_parity_q),
     .owner_parity (owner_parity_q),

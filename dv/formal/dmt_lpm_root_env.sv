@@ -122,12 +122,12 @@ module dmt_lpm_root_env
   // The RAM keeps both pointers of a root, one per lane, and the engine keeps
   // the dirty bit and the lane of the active pointer.
   always_ff @(posedge clk) begin
-    if (u_engine.root_ram_request && u_engine.root_ram_write &&
-        u_engine.root_ram_address < lpm_root_index_t'(ROOTS_USED)) begin
+    if (u_engine.u_root.root_ram_request && u_engine.u_root.root_ram_write &&
+        u_engine.u_root.root_ram_address < lpm_root_index_t'(ROOTS_USED)) begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (u_engine.root_ram_lane_enable[lane]) begin
-          ram_q[ROOT_W'(u_engine.root_ram_address)][lane] <=
-              u_engine.root_ram_write_data[lane];
+        if (u_engine.u_root.root_ram_lane_enable[lane]) begin
+          ram_q[ROOT_W'(u_engine.u_root.root_ram_address)][lane] <=
+              u_engine.u_root.root_ram_write_data[lane];
         end
       end
     end
@@ -138,33 +138,36 @@ module dmt_lpm_root_env
       ram_read_issued_q <= 1'b0;
       ram_read_seen_q   <= 1'b0;
     end else begin
-      ram_read_issued_q <= u_engine.root_ram_request && !u_engine.root_ram_write;
+      ram_read_issued_q <= u_engine.u_root.root_ram_request &&
+          !u_engine.u_root.root_ram_write;
       ram_read_seen_q   <= ram_read_seen_q || ram_read_issued_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    ram_read_issued_data_q <= ram_q[ROOT_W'(u_engine.root_ram_address)];
+    ram_read_issued_data_q <= ram_q[ROOT_W'(u_engine.u_root.root_ram_address)];
     if (ram_read_issued_q) begin
       ram_read_expected_q <= ram_read_issued_data_q;
     end
   end
 
-  assign ram_read_in_range = !(u_engine.root_ram_request && !u_engine.root_ram_write) ||
-      u_engine.root_ram_address < lpm_root_index_t'(ROOTS_USED);
-  assign ram_read_ok = !ram_read_seen_q || u_engine.root_read_data == ram_read_expected_q;
+  assign ram_read_in_range =
+      !(u_engine.u_root.root_ram_request && !u_engine.u_root.root_ram_write) ||
+      u_engine.u_root.root_ram_address < lpm_root_index_t'(ROOTS_USED);
+  assign ram_read_ok = !ram_read_seen_q || u_engine.u_root.root_read_data == ram_read_expected_q;
 
   // a write held for a lookup counts as written
   for (genvar index = 0; index < ROOTS_USED; index++) begin : g_peek
     logic held;
 
-    assign held = u_engine.root_write_held_q &&
-        u_engine.root_write_index_q == lpm_root_index_t'(index);
+    assign held = u_engine.u_root.root_write_held_q &&
+        u_engine.u_root.root_write_index_q == lpm_root_index_t'(index);
     assign root[index] = '{
         ready: 1'b1,
-        active: ram_q[index][u_engine.root_lane_q[index]],
-        pending: held ? u_engine.root_write_pointer_q : ram_q[index][!u_engine.root_lane_q[index]],
-        dirty: u_engine.root_dirty_q[index] || held
+        active: ram_q[index][u_engine.u_root.root_lane_q[index]],
+        pending: held ? u_engine.u_root.root_write_pointer_q :
+            ram_q[index][!u_engine.u_root.root_lane_q[index]],
+        dirty: u_engine.u_root.root_dirty_q[index] || held
     };
   end
 
@@ -287,9 +290,11 @@ module dmt_lpm_root_env
 
   // the first level reads the node that the packet's own view names
   assign pointer_ok = !expect_valid_q[ROOT_CYCLES] ||
-      (u_engine.walk_s2.valid && u_engine.walk_s2.read == expect_pointer_q[ROOT_CYCLES].valid &&
-       (!u_engine.walk_s2.read ||
-        u_engine.walk_s2.node_base == LPM_NODE_ADDRESS_W'(expect_pointer_q[ROOT_CYCLES].node)));
+      (u_engine.u_root.walk_s2.valid &&
+       u_engine.u_root.walk_s2.read == expect_pointer_q[ROOT_CYCLES].valid &&
+       (!u_engine.u_root.walk_s2.read ||
+        u_engine.u_root.walk_s2.node_base ==
+            LPM_NODE_ADDRESS_W'(expect_pointer_q[ROOT_CYCLES].node)));
 
   // views of the roots under every generation in use, once the clear has
   // written the RAM
@@ -318,16 +323,16 @@ module dmt_lpm_root_env
     if (!rst_n) begin
       init_done_q <= 1'b0;
     end else begin
-      init_done_q <= u_engine.init_done;
+      init_done_q <= u_engine.u_root.init_done;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      m_init_done_stays : assume (!init_done_q || u_engine.init_done);
+      m_init_done_stays : assume (!init_done_q || u_engine.u_root.init_done);
       m_clear_covers_roots :
-      assume (init_done_q || !u_engine.init_done ||
-              u_engine.clear_address >= LPM_NODE_ADDRESS_W'(ROOTS_USED));
+      assume (init_done_q || !u_engine.u_root.init_done ||
+              u_engine.u_root.clear_address >= LPM_NODE_ADDRESS_W'(ROOTS_USED));
       m_read_data : assume (ram_read_ok);
     end
   end
@@ -357,19 +362,19 @@ module dmt_lpm_root_env
   // before the table opens no root is written or dirty, and the clear has
   // zeroed every used root once it has passed them
   always_comb begin
-    clear_state_ok = lpm_init_done || (shadow_q == '0 && !u_engine.root_write_held_q &&
-        (u_engine.clear_address < LPM_NODE_ADDRESS_W'(ROOTS_USED) || ram_q == '0));
+    clear_state_ok = lpm_init_done || (shadow_q == '0 && !u_engine.u_root.root_write_held_q &&
+        (u_engine.u_root.clear_address < LPM_NODE_ADDRESS_W'(ROOTS_USED) || ram_q == '0));
     for (int index = 0; index < ROOTS_USED; index++) begin
       clear_state_ok = clear_state_ok && (lpm_init_done || !root[index].dirty);
     end
   end
 
   // the engine's root stages hold the lookups the environment sent
-  assign stages_ok = u_engine.lookup_valid_s1 == expect_valid_q[1] &&
-      u_engine.walk_valid_s2 == expect_valid_q[2] &&
+  assign stages_ok = u_engine.u_root.lookup_valid_s1 == expect_valid_q[1] &&
+      u_engine.u_root.walk_valid_s2 == expect_valid_q[2] &&
       (!expect_valid_q[1] ||
-       (u_engine.lookup_parity_s1 == expect_parity_q[1] &&
-        u_engine.root_index_s1 == lpm_root_index_t'(expect_root_q[1])));
+       (u_engine.u_root.lookup_parity_s1 == expect_parity_q[1] &&
+        u_engine.u_root.root_index_s1 == lpm_root_index_t'(expect_root_q[1])));
 
   always_comb begin
     if (rst_n) begin
@@ -381,7 +386,7 @@ module dmt_lpm_root_env
       a_read_in_range : assert (ram_read_in_range);
       a_clear_state : assert (clear_state_ok);
       a_write_held_after_lookup :
-      assert (!u_engine.root_write_held_q || (write_last_q && lookup_last_q));
+      assert (!u_engine.u_root.root_write_held_q || (write_last_q && lookup_last_q));
     end
   end
 
@@ -403,7 +408,7 @@ module dmt_lpm_root_env
       cover (discard_q && expect_valid_q[1] && root[expect_root_q[1]].dirty &&
              root[expect_root_q[1]].pending != root[expect_root_q[1]].active);
       c_open_meets_flip : cover (flip_q && event_fire && bundle_event == EVENT_OPEN && lookup_valid);
-      c_write_held_for_lookup : cover (u_engine.root_write_held_q && expect_valid_q[1]);
+      c_write_held_for_lookup : cover (u_engine.u_root.root_write_held_q && expect_valid_q[1]);
       c_write_during_lookup :
       cover (write_fire && expect_valid_q[1] && env_write_root == expect_root_q[1]);
     end

@@ -38,11 +38,11 @@ owner_is_generation_FILE := rtl/dmt_bundle_ctrl.sv
 owner_is_generation_EDIT := s/owner_parity_q <= !generation_q.0.;/owner_parity_q <= generation_q[0];/
 
 root_pending_any_generation_SBY := lpm_roots
-root_pending_any_generation_FILE := rtl/dmt_lpm_engine.sv
+root_pending_any_generation_FILE := rtl/dmt_lpm_root_table.sv
 root_pending_any_generation_EDIT := s/^      (lookup_parity_s1 == bundle_lpm_flag_parity);/      1'b1;/
 
 root_flip_drops_pending_SBY := lpm_roots
-root_flip_drops_pending_FILE := rtl/dmt_lpm_engine.sv
+root_flip_drops_pending_FILE := rtl/dmt_lpm_root_table.sv
 root_flip_drops_pending_EDIT := s/root_lane_q.root.  <= !root_lane_q.root.;/root_lane_q[root]  <= root_lane_q[root];/
 
 policy_pending_any_generation_SBY := miss_policy

@@ -18,6 +18,8 @@ rtl/dmt_acl_router.sv
 rtl/dmt_acl_slot_check.sv
 rtl/dmt_acl_update.sv
 rtl/dmt_lpm_level.sv
+rtl/dmt_lpm_root_table.sv
+rtl/dmt_lpm_result_table.sv
 rtl/dmt_lpm_engine.sv
 rtl/dmt_buddy_bitmap.sv
 rtl/dmt_buddy_pair.sv
@@ -36,6 +38,7 @@ rtl/checkers/dmt_acl_checker.sv
 rtl/checkers/dmt_acl_update_checker.sv
 rtl/checkers/dmt_lpm_checker.sv
 rtl/checkers/dmt_lpm_space_checker.sv
+rtl/checkers/dmt_lpm_root_table_checker.sv
 rtl/checkers/dmt_lpm_engine_checker.sv
 rtl/checkers/dmt_buddy_checker.sv
 -f dv/models.f

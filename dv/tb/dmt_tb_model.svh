@@ -77,6 +77,327 @@ class dmt_rule_store;
   endfunction
 endclass
 
+// one memory of the route table, handed out as a buddy system
+class dmt_buddy_space;
+  int top;
+  int free_units;
+  bit free_block[15][int];
+
+  function new(int size);
+    top = $clog2(size);
+    clear();
+  endfunction
+
+  function void clear();
+    for (int k = 0; k < 15; k++) free_block[k].delete();
+    free_block[top][0] = 1'b1;
+    free_units = 1 << top;
+  endfunction
+
+  function dmt_buddy_space copy();
+    dmt_buddy_space other = new(1 << top);
+    for (int k = 0; k <= top; k++) other.free_block[k] = free_block[k];
+    other.free_units = free_units;
+    return other;
+  endfunction
+
+  // the lowest-addressed free block of the smallest order at or above the one asked for
+  function int take(int order);
+    for (int k = order; k <= top; k++) begin
+      int address;
+      if (free_block[k].first(address)) begin
+        free_block[k].delete(address);
+        for (int half = k - 1; half >= order; half--) free_block[half][address+(1<<half)] = 1'b1;
+        free_units -= 1 << order;
+        return address;
+      end
+    end
+    return -1;
+  endfunction
+
+  function void give(int address, int order);
+    free_units += 1 << order;
+    while (order < top && free_block[order].exists(address ^ (1 << order))) begin
+      free_block[order].delete(address ^ (1 << order));
+      address &= ~(1 << order);
+      order++;
+    end
+    free_block[order][address] = 1'b1;
+  endfunction
+
+  // size of the largest free block, 0 with none
+  function int largest();
+    for (int k = top; k >= 0; k--) if (free_block[k].size() > 0) return 1 << k;
+    return 0;
+  endfunction
+
+  // one given block taken, for a memory rebuilt after a sweep
+  function bit take_at(int address, int order);
+    for (int k = order; k <= top; k++) begin
+      int base = address & ~((1 << k) - 1);
+      if (!free_block[k].exists(base)) continue;
+      free_block[k].delete(base);
+      for (int half = k - 1; half >= order; half--) begin
+        int lower = address & ~((1 << (half + 1)) - 1);
+        free_block[half][(address & (1 << half)) != 0 ? lower : lower + (1 << half)] = 1'b1;
+      end
+      free_units -= 1 << order;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+endclass
+
+// Arrays of the route table placed in its nine memories (levels 0 to 7, then the results) by
+// the block rules of the specification. Nodes are named root_level_prefix, arrays n<node> for
+// a root node, c<node> for the child array of a node and r<node> for its result array.
+class dmt_route_space;
+  // When one operation takes an array block and sets a new reserve block aside in one memory,
+  // the specification does not say which of the two comes first. Each way is kept as a
+  // placement of its own until the outcomes tell them apart.
+  bit reserve_first;
+
+  dmt_buddy_space memory[9];
+  int routes_at[string];
+  int children_at[string];
+  int block_memory[string];
+  int block_address[string];
+  int block_order[string];
+  bit block_new[string];
+  int reserve_at[9][int];
+  bit reserve_used[9][int];
+  int retired_at[9][int];
+
+  function new(bit reserve_first);
+    this.reserve_first = reserve_first;
+    for (int m = 0; m < 9; m++)
+      memory[m] = new(m == 8 ? LPM_RESULTS : (m == 0 ? LPM_LEVEL0_NODES : LPM_LEVEL_NODES));
+  endfunction
+
+  function dmt_route_space copy();
+    dmt_route_space other = new(reserve_first);
+    for (int m = 0; m < 9; m++) begin
+      other.memory[m] = memory[m].copy();
+      other.reserve_at[m] = reserve_at[m];
+      other.reserve_used[m] = reserve_used[m];
+      other.retired_at[m] = retired_at[m];
+    end
+    other.routes_at = routes_at;
+    other.children_at = children_at;
+    other.block_memory = block_memory;
+    other.block_address = block_address;
+    other.block_order = block_order;
+    other.block_new = block_new;
+    return other;
+  endfunction
+
+  static function int order_of(int size);
+    int order = 0;
+    while ((1 << order) < size) order++;
+    return order;
+  endfunction
+
+  function int free_count(int m);
+    return memory[m].free_units;
+  endfunction
+
+  // One ROUTE_ADD or ROUTE_DELETE of a route that is absent or present as required. Returns
+  // 0 for NO_RESOURCES. With keep clear, or on failure, nothing changes.
+  function bit operate(dmt_rule rule, bit is_add, bit keep);
+    int last = rule.length == 0 ? 0 : (rule.length - 1) / 8;
+    string path[9];
+    bit present[9];
+    bit removed[9];
+    int children_after[9];
+    int memories[$];
+    string ids[$];
+    int sizes[$];
+    int placed[$];
+    int reserved[$];
+    bit fallback[$];
+    int taken_memory[$];
+    int taken_address[$];
+    int taken_order[$];
+    bit ok = 1'b1;
+
+    for (int l = 0; l <= last; l++) begin
+      path[l] = $sformatf("%0d_%0d_%h", 2 * rule.vrf + rule.family, l, prefix_trim(rule.prefix, 8 * l));
+      present[l] = children_at.exists(path[l]);
+    end
+
+    // the arrays on the path and their new sizes, 0 for an array that goes
+    memories.push_back(0);
+    ids.push_back({"n", path[0]});
+    if (is_add) begin
+      sizes.push_back(1);
+      for (int l = 1; l <= last; l++) begin
+        memories.push_back(l);
+        ids.push_back({"c", path[l-1]});
+        sizes.push_back((present[l-1] ? children_at[path[l-1]] : 0) + (present[l] ? 0 : 1));
+      end
+      memories.push_back(8);
+      ids.push_back({"r", path[last]});
+      sizes.push_back((present[last] ? routes_at[path[last]] : 0) + 1);
+    end else begin
+      for (int l = last; l >= 0; l--) begin
+        int routes;
+        if (!present[l]) begin
+          $error("route model: node %s of a present route is missing", path[l]);
+          return 1'b0;
+        end
+        routes = routes_at[path[l]] - (l == last ? 1 : 0);
+        children_after[l] = children_at[path[l]] - (l < last && removed[l+1] ? 1 : 0);
+        removed[l] = routes == 0 && children_after[l] == 0;
+      end
+      sizes.push_back(removed[0] ? 0 : 1);
+      for (int l = 1; l <= last; l++) begin
+        memories.push_back(l);
+        ids.push_back({"c", path[l-1]});
+        sizes.push_back(children_after[l-1]);
+      end
+      memories.push_back(8);
+      ids.push_back({"r", path[last]});
+      sizes.push_back(routes_at[path[last]] - 1);
+    end
+
+    // blocks
+    foreach (ids[i]) begin
+      int m = memories[i];
+      string id = ids[i];
+      bit held = block_address.exists(id);
+      int order = order_of(sizes[i]);
+      bit need_reserve = m > 0 && !reserve_at[m].exists(order);
+      int first;
+      int second;
+      placed.push_back(-1);
+      reserved.push_back(-1);
+      fallback.push_back(1'b0);
+      if (sizes[i] == 0) continue;
+      if (held && block_new[id] && block_order[id] == order) begin
+        placed[i] = block_address[id];
+        continue;
+      end
+      first  = memory[m].take(order);
+      second = need_reserve && first >= 0 ? memory[m].take(order) : 0;
+      if (first >= 0 && second >= 0) begin
+        taken_memory.push_back(m);
+        taken_address.push_back(first);
+        taken_order.push_back(order);
+        if (need_reserve) begin
+          taken_memory.push_back(m);
+          taken_address.push_back(second);
+          taken_order.push_back(order);
+        end
+        placed[i]   = need_reserve && reserve_first ? second : first;
+        reserved[i] = !need_reserve ? -1 : (reserve_first ? first : second);
+        continue;
+      end
+      if (first >= 0) memory[m].give(first, order);
+
+      // a delete falls back on the reserve block of the array's present size
+      if (is_add || m == 0 || !held) begin
+        ok = 1'b0;
+        break;
+      end
+      begin
+        int present_order = block_order[id];
+        if (!reserve_at[m].exists(present_order) || reserve_used[m].exists(present_order) ||
+            order < present_order - 1) begin
+          ok = 1'b0;
+          break;
+        end
+        placed[i]   = reserve_at[m][present_order];
+        fallback[i] = 1'b1;
+      end
+    end
+
+    if (!ok || !keep) begin
+      foreach (taken_memory[i]) memory[taken_memory[i]].give(taken_address[i], taken_order[i]);
+      return ok;
+    end
+
+    // the arrays in their new blocks; a block left behind stays taken until the bundle ends
+    foreach (ids[i]) begin
+      int m = memories[i];
+      string id = ids[i];
+      int order = order_of(sizes[i]);
+      if (sizes[i] == 0) begin
+        if (block_address.exists(id)) begin
+          block_memory.delete(id);
+          block_address.delete(id);
+          block_order.delete(id);
+          block_new.delete(id);
+        end
+        continue;
+      end
+      if (fallback[i]) begin
+        int present_order = block_order[id];
+        reserve_used[m][present_order] = 1'b1;
+        retired_at[m][present_order] = block_address[id];
+        if (order < present_order && !reserve_at[m].exists(order))
+          reserve_at[m][order] = placed[i] + (1 << order);
+      end else if (reserved[i] >= 0) reserve_at[m][order] = reserved[i];
+      block_memory[id] = m;
+      block_address[id] = placed[i];
+      block_order[id] = order;
+      block_new[id] = 1'b1;
+    end
+
+    // nodes
+    if (is_add) begin
+      for (int l = 0; l <= last; l++) begin
+        if (present[l]) continue;
+        routes_at[path[l]] = 0;
+        children_at[path[l]] = 0;
+        if (l > 0) children_at[path[l-1]]++;
+      end
+      routes_at[path[last]]++;
+    end else begin
+      routes_at[path[last]]--;
+      for (int l = last; l >= 0; l--) begin
+        if (!removed[l]) continue;
+        routes_at.delete(path[l]);
+        children_at.delete(path[l]);
+        if (l > 0) children_at[path[l-1]]--;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The sweep after a commit: the blocks the committed set no longer uses are freed, a
+  // reserve block is kept for every size the committed set holds, and a reserve block taken by
+  // a delete is refilled from the block that delete retired.
+  function void sweep();
+    bit orders[9][int];
+    foreach (block_memory[id]) orders[block_memory[id]][block_order[id]] = 1'b1;
+    for (int m = 1; m < 9; m++) begin
+      int kept[int];
+      foreach (reserve_at[m][order]) begin
+        if (!orders[m].exists(order)) continue;
+        kept[order] = reserve_used[m].exists(order) ? retired_at[m][order] : reserve_at[m][order];
+      end
+      foreach (orders[m][order])
+        if (!kept.exists(order))
+          $error("route model: memory %0d holds arrays of order %0d with no reserve block", m,
+                 order);
+      reserve_at[m] = kept;
+      reserve_used[m].delete();
+      retired_at[m].delete();
+    end
+    block_new.delete();
+
+    // the memories rebuilt from the blocks still taken
+    for (int m = 0; m < 9; m++) memory[m].clear();
+    foreach (block_memory[id])
+      if (!memory[block_memory[id]].take_at(block_address[id], block_order[id]))
+        $error("route model: block of %s at %0d overlaps another", id, block_address[id]);
+    for (int m = 1; m < 9; m++)
+      foreach (reserve_at[m][order])
+        if (!memory[m].take_at(reserve_at[m][order], order))
+          $error("route model: reserve block of order %0d in memory %0d overlaps another", order, m);
+  endfunction
+endclass
+
 // transaction-level model of the block, written from the interface specification
 class dmt_model;
   bit acl_built;
@@ -125,6 +446,12 @@ class dmt_model;
   bit bundle_freed_slot;
   int bundle_route_ops;
   int bundle_fail_ops;
+
+  // route memories, one placement for each way the specification leaves open, and their copies
+  // from before the bundle's first route operation
+  dmt_route_space route_live[$];
+  dmt_route_space route_saved[$];
+  bit route_touched;
 
   // commit points: epoch e is seen by keys presented at or after epoch_start[e]
   longint epoch_start[int];
@@ -222,6 +549,13 @@ class dmt_model;
     state = BUNDLE_IDLE;
     clear_bundle();
     bundle_fail_ops = 0;
+    route_live.delete();
+    route_saved.delete();
+    route_touched = 1'b0;
+    for (int way = 0; way < 2; way++) begin
+      dmt_route_space space = new(way);
+      route_live.push_back(space);
+    end
     overrun_count = 0;
     commit_count = 0;
     abort_count = 0;
@@ -346,6 +680,73 @@ class dmt_model;
       acl_cancelled[a].delete();
       if (store[t].count() == 0 && !acl_exact[a]) acl_slots_clear(a);
     end
+  endfunction
+
+  // route memories
+
+  function void route_open();
+    route_touched = 1'b0;
+  endfunction
+
+  function void route_close(bit committed);
+    if (!route_touched) return;
+    if (committed) foreach (route_live[i]) route_live[i].sweep();
+    else route_live = route_saved;
+    route_touched = 1'b0;
+  endfunction
+
+  // 1: the route operation fits, 0: it fails with NO_RESOURCES, -1: the placements differ
+  function int route_fits(dmt_rule rule, bit is_add);
+    int fits = -2;
+    foreach (route_live[i]) begin
+      int one = int'(route_live[i].operate(rule, is_add, 1'b0));
+      if (fits == -2) fits = one;
+      else if (fits != one) fits = -1;
+    end
+    if (fits == -1)
+      $display("NOTE route table: the two placements differ on %s of %s",
+               is_add ? "an add" : "a delete", rule.id());
+    return fits;
+  endfunction
+
+  // the outcome applied to every placement, and a placement that predicted another dropped
+  function void route_apply(dmt_rule rule, bit is_add, bit ok);
+    dmt_route_space live[$];
+    dmt_route_space saved[$];
+    if (!route_touched) begin
+      route_saved.delete();
+      foreach (route_live[i]) route_saved.push_back(route_live[i].copy());
+      route_touched = 1'b1;
+    end
+    foreach (route_live[i]) begin
+      if (route_live[i].operate(rule, is_add, 1'b1) == ok) begin
+        live.push_back(route_live[i]);
+        saved.push_back(route_saved[i]);
+      end else
+        $display("NOTE route table: the placement that takes the %s block first is dropped, %s",
+                 route_live[i].reserve_first ? "reserve" : "array",
+                 "as the outcome of a route operation rules it out");
+    end
+    if (live.size() > 0) begin
+      route_live  = live;
+      route_saved = saved;
+    end
+  endfunction
+
+  // free nodes of level m, or free results for m = 8, after the operations completed so far
+  function int route_free(int m);
+    return route_live[0].free_count(m);
+  endfunction
+
+  // the counts read from LPM_FREE_NODES and LPM_FREE_RESULTS against the model, "" if equal
+  function string route_free_mismatch(logic [15:0] free[9]);
+    string text = "";
+    for (int m = 0; m < 9; m++)
+      if (int'(free[m]) != route_free(m))
+        text = {text, $sformatf("%s%s reads %0d, model %0d", text == "" ? "" : ", ",
+                                m == 8 ? "LPM_FREE_RESULTS" : $sformatf("LPM_FREE_NODES(%0d)", m),
+                                free[m], route_free(m))};
+    return text;
   endfunction
 
   // exact-match slots
@@ -760,14 +1161,11 @@ class dmt_model;
             int fits = acl_add_fits(t, rule);
             if (fits != 0) allowed.push_back(STATUS_OK);
             if (fits != 1) allowed.push_back(STATUS_TABLE_FULL);
-          end else if (op == OP_ROUTE_ADD) begin
-            allowed.push_back(STATUS_OK);
-            allowed.push_back(STATUS_NO_RESOURCES);
-          end else begin
-            allowed.push_back(STATUS_OK);
-            if (op == OP_ROUTE_DELETE && bundle_route_ops > 0)
-              allowed.push_back(STATUS_NO_RESOURCES);
-          end
+          end else if (op == OP_ROUTE_ADD || op == OP_ROUTE_DELETE) begin
+            int fits = route_fits(rule, is_add);
+            if (fits != 0) allowed.push_back(STATUS_OK);
+            if (fits != 1) allowed.push_back(STATUS_NO_RESOURCES);
+          end else allowed.push_back(STATUS_OK);
         end
       end
       4: begin
@@ -829,6 +1227,7 @@ class dmt_model;
           OP_BUNDLE_OPEN: begin
             state = BUNDLE_OPEN;
             clear_bundle();
+            route_open();
           end
           OP_BUNDLE_COMMIT: begin
             epoch++;
@@ -836,6 +1235,7 @@ class dmt_model;
             for (int k = 0; k < int'(TABLE_COUNT); k++) store[k].commit(bundle_change[k], epoch);
             acl_close(1'b1);
             em_close(1'b1);
+            route_close(1'b1);
             policy_history[epoch] = bundle_policy.copy();
             commit_count++;
             int_status[4] = 1'b1;
@@ -847,6 +1247,7 @@ class dmt_model;
             abort_count++;
             acl_close(1'b0);
             em_close(1'b0);
+            route_close(1'b0);
             close_bundle();
           end
           OP_MISS_POLICY: begin
@@ -900,7 +1301,10 @@ class dmt_model;
               end
               bundle_change[t].rule[id] = null;
             end
-            if (rule.kind == KIND_LPM) bundle_route_ops++;
+            if (rule.kind == KIND_LPM) begin
+              route_apply(rule, is_add, 1'b1);
+              bundle_route_ops++;
+            end
             bundle_ops++;
           end
         endcase
@@ -909,10 +1313,14 @@ class dmt_model;
         if (op == OP_BUNDLE_COMMIT && state == BUNDLE_FAILED) begin
           acl_close(1'b0);
           em_close(1'b0);
+          route_close(1'b0);
           close_bundle();
         end
       end
       default: begin
+        if (state == BUNDLE_OPEN && expected == STATUS_NO_RESOURCES &&
+            (op == OP_ROUTE_ADD || op == OP_ROUTE_DELETE))
+          route_apply(decode_rule(command), op == OP_ROUTE_ADD, 1'b0);
         if (state == BUNDLE_OPEN && expected != STATUS_BAD_STATE) fail_bundle();
         if (op == OP_ROUTE_ADD || op == OP_ROUTE_DELETE) bundle_route_ops++;
       end
@@ -987,12 +1395,10 @@ class dmt_model;
         if (state != BUNDLE_IDLE) compare = '0;
       end
     end else if ((offset >= 'h380 && offset < 'h3a0) || offset == 'h3a0) begin
-      // with no route every node and result is free; otherwise only the unused bits are known
+      // exact at rest; inside a bundle only once a later command has started
       if (route_built) begin
-        if (store[3].count() == 0 && state == BUNDLE_IDLE)
-          value = offset == 'h3a0 ? LPM_RESULTS : (offset == 'h380 ? LPM_LEVEL0_NODES :
-                                                   LPM_LEVEL_NODES);
-        else compare = 32'hffff_0000;
+        value[15:0] = 16'(route_free(offset == 'h3a0 ? 8 : (offset - 'h380) / 4));
+        if (state != BUNDLE_IDLE) compare = 32'hffff_0000;
       end
     end else return 1'b0;
     return 1'b1;

@@ -1,6 +1,6 @@
-// Where a route memory places a block is left open, so these tests keep every block of level 3
-// at 256 nodes at rest, except where stated. Its free space is then whole aligned blocks of 256,
-// and whether an operation that needs one fits follows from the free count alone.
+// Every block of level 3 is kept at 256 nodes at rest, except where stated, so that the free
+// count alone tells whether an operation that needs one fits. The model places every block by
+// the buddy rule and must agree.
 class dmt_pressure_tests extends dmt_trie_tests;
   localparam int ARRAYS = 5;
   localparam int CHILDREN = 140;
@@ -53,7 +53,7 @@ class dmt_pressure_tests extends dmt_trie_tests;
 
   // free counts
 
-  // every count at rest against the one derived from the committed routes
+  // every count at rest against the placing model and the count derived from the committed routes
   task idle_free(string what, output logic [15:0] free[9]);
     int expected[9];
     int arrays[9][int];
@@ -80,6 +80,8 @@ class dmt_pressure_tests extends dmt_trie_tests;
                                     what, m == 8 ? "LPM_FREE_RESULTS" : $sformatf(
                                     "LPM_FREE_NODES(%0d)", m), free[m], expected[m],
                                     model.store[3].count()));
+    if (model.route_free_mismatch(free) != "")
+      dmt_report::error($sformatf("%s: %s", what, model.route_free_mismatch(free)));
     test.parser.start(1'b0);
   endtask
 
@@ -94,10 +96,14 @@ class dmt_pressure_tests extends dmt_trie_tests;
     longint accepted;
     test.wait_command(filler);
     test.read_register(FREE_LEVEL3, data, response, accepted);
-    $display("MEASURE route_pressure %s level3_free=%0d expected=%0d", what, data[15:0], expected);
+    $display("MEASURE route_pressure %s level3_free=%0d expected=%0d model=%0d", what, data[15:0],
+             expected, model.route_free(3));
     if (int'(data[15:0]) != expected)
       dmt_report::error($sformatf("%s: LPM_FREE_NODES(3) reads %0d in the bundle, %0d expected",
                                   what, data[15:0], expected));
+    if (int'(data[15:0]) != model.route_free(3))
+      dmt_report::error($sformatf("%s: LPM_FREE_NODES(3) reads %0d in the bundle, model %0d",
+                                  what, data[15:0], model.route_free(3)));
   endtask
 
   // one route operation of an open bundle, waited for and judged against the status expected
@@ -362,9 +368,8 @@ class dmt_pressure_tests extends dmt_trie_tests;
     end
   endtask
   // The two free blocks of 256 filled with arrays of one node (singles, one level 2 node
-  // 11.x or 12.x each), then every other single deleted. Where the remaining singles sit is
-  // left open by the specification, so an add that needs a block of 256 is predicted only where
-  // the free count decides it: below 256 it must fail, and with every single gone it must fit.
+  // 11.x or 12.x each), then every other single deleted. Below 256 free nodes a copy of 256
+  // must fail, with 256 free the model's placement decides, and with every single gone it fits.
   task fragment();
     int free_rest = LPM_LEVEL_NODES - (ARRAYS + 1) * WIDE;
     int sizes[$] = '{1, 2, 4, 8, 16, 32, 64, 128, 256};
@@ -378,6 +383,8 @@ class dmt_pressure_tests extends dmt_trie_tests;
     logic [15:0] free[9];
     logic [15:0] free_before[9];
     string outcome;
+    dmt_rule copied;
+    int fits;
 
     // singles until level 3 is full: 256 under 11 and 255 under 12, grown by doubling
     for (int group = 0; group < 2; group++) begin
@@ -434,7 +441,7 @@ class dmt_pressure_tests extends dmt_trie_tests;
     idle_free("fragment after the failed copy", free);
     expect_free(free_before, free, "fragment, rollback of the failed copy");
 
-    // 256 free nodes in blocks the specification does not place: either outcome is allowed
+    // 256 free nodes, which form a block of 256 only where the model placed them so
     kept.shuffle();
     operations.delete();
     operations.push_back(test.make_route_delete(kept[0]));
@@ -442,15 +449,24 @@ class dmt_pressure_tests extends dmt_trie_tests;
     expect_all_ok(operations, closing, "fragment, lone delete of a single");
     void'(kept.pop_front());
     idle_free("fragment with 256 nodes free", free_before);
+    copied = new_child(1);
+    fits = model.route_fits(copied, 1'b1);
     operations.delete();
-    add = test.make_route_add(new_child(1));
+    add = test.make_route_add(copied);
     operations.push_back(add);
     bundle(operations, OP_BUNDLE_COMMIT, closing);
     outcome = status_name(add.status());
-    $display("MEASURE route_pressure fragment copy_with_256_free=%s", outcome);
-    if (add.status() != STATUS_OK && add.status() != STATUS_NO_RESOURCES)
-      dmt_report::error($sformatf("fragment: copy with 256 nodes free completed %s", outcome));
-    idle_free("fragment after the open copy", free);
+    $display("MEASURE route_pressure fragment copy_with_256_free=%s model=%0d largest_free_block=%0d",
+             outcome, fits, model.route_live[0].memory[3].largest());
+    if (fits < 0)
+      dmt_report::error("fragment: the placements of the model differ on the copy with 256 free");
+    else begin
+      test.expect_status(add, fits == 1 ? STATUS_OK : STATUS_NO_RESOURCES,
+                         "fragment, copy with 256 nodes free");
+      test.expect_status(closing, fits == 1 ? STATUS_OK : STATUS_BUNDLE_FAILED,
+                         "fragment, end of the bundle of the copy");
+    end
+    idle_free("fragment after the copy with 256 free", free);
 
     // with every single gone the reserve block of one node is released too, and two copies fit
     operations.delete();

@@ -266,6 +266,9 @@ task dmt_test::test_route_exhaust();
     read_lpm_free(free_before);
     $display("MEASURE route_exhaust bundle=%0d routes=%0d free_nodes_by_level=%s", bundles,
              model.store[3].count(), lpm_free_text(free_before));
+    if (model.route_free_mismatch(free_before) != "")
+      dmt_report::error($sformatf("before route bundle %0d: %s", bundles,
+                                  model.route_free_mismatch(free_before)));
     void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
     for (int i = 0; i < 300; i++) begin
       logic [63:0] address = {stem, 3'($urandom()), 21'($urandom())};
@@ -298,6 +301,9 @@ task dmt_test::test_route_exhaust();
       read_lpm_free(free_after);
       $display("MEASURE route_exhaust after_rollback free_nodes_by_level=%s", lpm_free_text(
                free_after));
+      if (model.route_free_mismatch(free_after) != "")
+        dmt_report::error($sformatf("after the failed bundle: %s",
+                                    model.route_free_mismatch(free_after)));
       if (free_after != free_before)
         dmt_report::error($sformatf(
                           "free nodes and results after the failed bundle %s, before it %s",
@@ -359,6 +365,9 @@ task dmt_test::test_route_timing();
         read_lpm_free(free);
         $display("MEASURE route_reopen n=%0d routes=%0d free_nodes_by_level=%s", n,
                  model.store[3].count(), lpm_free_text(free));
+        if (model.route_free_mismatch(free) != "")
+          dmt_report::error($sformatf("before a bundle of %0d route operations: %s", n,
+                                      model.route_free_mismatch(free)));
         void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
         for (int i = 0; i < n; i++) begin
           dmt_rule rule = model.store[3].random_rule();

@@ -184,17 +184,11 @@ race       An array of two nodes and its reserve block are added, and arrays of 
            and must complete OK. A second single grown in the same bundle must fail.
            From round 7 the first operation is delayed by 2 more cycles each round.
 fragment   Single-child arrays fill level 3 (free count 0), and every other one is
-           deleted to leave 255 free nodes in blocks of one. A copy then fails. With
-           256 nodes free the outcome is left open (see below). With every single gone
-           two copies fit.
+           deleted to leave 255 free nodes in blocks of one. A copy then fails. One
+           more single is deleted, and a copy with 256 nodes free must complete with
+           the outcome of the model's placement, which is NO_RESOURCES because the free
+           nodes are not one aligned block. With every single gone two copies fit.
 =========  ==========================================================================
-
-The specification does not fix which free block an allocation takes, so
-where the remaining single-node arrays sit is unknown. A copy of 256 nodes
-with 256 nodes free in blocks of one can therefore complete OK or
-NO_RESOURCES, and ``top_route_pressure_fragment`` accepts either and
-prints the outcome. The rows also take it that an aligned range whose nodes
-are all free can be handed out as one block.
 
 ``top_route_pressure_race`` checks the outcome of the allocation behind the
 release and the counts after it. It has not been run on a design that
@@ -225,6 +219,39 @@ cycles before the result for tables 0 to 5, the same for the three counters
 of a table, so the 18 reads before the result fail and the row is a known
 failure.
 
+Route table placement
+---------------------
+
+The model places every array of the route table in its memory by the buddy
+rule of the specification. It builds the nodes of the trie from the routes,
+and a route operation rewrites every array on the path from the root to the
+route's node: the root, the child array that holds each node of the path,
+and the result array of the last node. An array that the bundle has
+already placed and that keeps its block size is edited in place, and any
+other is given a new block. A new block of a size that has no reserve block
+yet takes a second block of that size as its reserve. A delete that finds
+no block falls back on the reserve block of the array's present size,
+taking its lower half when the array has shrunk. Nothing is freed inside a
+bundle. The sweep after a commit keeps the blocks of the committed arrays
+and one reserve block of each size they use, refilled from the retired
+block where a delete took the reserve, and frees the rest. A rollback puts
+the placement back as it was at the OPEN.
+
+The model predicts OK or NO_RESOURCES for every route operation, and the
+completion must match. ``LPM_FREE_NODES`` and ``LPM_FREE_RESULTS`` are
+compared with the model whenever every register is checked at rest, in
+every ``top_route_pressure_*`` read at rest and inside a bundle, and in
+``top_route_exhaust`` and ``top_route_reopen`` before each bundle and after
+a rollback. The ports show no block address, so placement is seen only
+through these outcomes and counts.
+
+When one operation needs both an array block and a new reserve block of one
+size in one memory, the specification does not say which of the two takes
+the lower address. The model keeps one placement for each order and drops
+one as soon as a completion rules it out. Where the two predict different
+outcomes, either is accepted and the model prints a note. In the rows of
+``dv/tests.list`` the two have not differed.
+
 Open points of the specification
 --------------------------------
 
@@ -236,10 +263,9 @@ them:
   the same for a committed ACL rule, whose slot the committed set still
   holds. For a rule added and deleted in one bundle the model stops
   predicting placement until the table is empty.
-* Which free block of a size a route memory hands out, and whether free
-  neighbours merge into the larger aligned block. Without these, an
-  operation that needs a block larger than the free blocks left by deletes
-  has no fixed outcome unless the free count decides it.
+* Which of two blocks of one size an operation gives the array and which it
+  sets aside as the reserve block, when it needs both in one memory (see
+  "Route table placement" above).
 
 Coverage
 --------

@@ -115,25 +115,6 @@ module dmt_update_engine
 
   localparam int unsigned EM_INDEX_W = $clog2(EM_TABLES);
 
-  // table id of each acl table, in the order of the acl sub-unit's ports
-  function automatic int unsigned acl_table_id(int unsigned index);
-    int unsigned count;
-    int unsigned id;
-    count = 0;
-    id = 0;
-    for (int unsigned t = 0; t < TABLE_COUNT; t++) begin
-      if (TABLE_KIND[t] == KIND_ACL) begin
-        if (count == index) begin
-          id = t;
-        end
-        count++;
-      end
-    end
-    return id;
-  endfunction
-
-  logic                                                         init_done_q;
-
   logic                                                         command_emupd_start;
   logic                                                         command_emupd_delete;
   logic            [       EM_INDEX_W-1:0]                      command_emupd_table;
@@ -175,7 +156,7 @@ module dmt_update_engine
   logic                                                         bundle_aclupd_walk_valid;
   logic                                                         aclupd_bundle_walk_ready;
   logic            [       ACL_TABLES-1:0][ACL_OCCUPANCY_W-1:0] aclupd_occupancy;
-  logic            [       ACL_TABLES-1:0][   STASH_USED_W-1:0] acl_stash_used_q;
+  entry_flags_t    [       ACL_TABLES-1:0][      ACL_STASH-1:0] acl_stash_flags;
 
   logic                                                         command_lpmupd_start;
   command_t                                                     command_lpmupd_command;
@@ -190,28 +171,44 @@ module dmt_update_engine
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                         lpmupd_idle;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                         lpmupd_bundle_walk_ready;
   logic                                                         lpmupd_releasing;
   logic            [LPM_ROUTE_COUNT_W-1:0]                      lpmupd_route_count;
 
-  logic            [      TABLE_COUNT-1:0][ EM_OCCUPANCY_W-1:0] table_occupancy;
-  logic            [      TABLE_COUNT-1:0][   STASH_USED_W-1:0] table_stash_used;
-
-  // memories cleared
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= (&em_init_done) && (&acl_init_done) && lpm_init_done;
+  // init done, walk steering and fill by table id
+  for (genvar a = 0; a < ACL_TABLES; a++) begin : g_acl_stash
+    for (genvar i = 0; i < ACL_STASH; i++) begin : g_entry
+      assign acl_stash_flags[a][i] = acl_upd_stash[a][i].flags;
     end
   end
 
-  assign upd_csr_init_done = init_done_q;
+  dmt_upd_status u_status (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .em_init_done            (em_init_done),
+      .acl_init_done           (acl_init_done),
+      .lpm_init_done           (lpm_init_done),
+      .upd_csr_init_done       (upd_csr_init_done),
+      .bundle_upd_walk_valid   (bundle_upd_walk_valid),
+      .bundle_upd_walk_kind    (bundle_upd_walk_write.kind),
+      .upd_bundle_walk_ready   (upd_bundle_walk_ready),
+      .bundle_aclupd_walk_valid(bundle_aclupd_walk_valid),
+      .bundle_lpmupd_walk_valid(bundle_lpmupd_walk_valid),
+      .router_bundle_walk_ready(router_bundle_walk_ready),
+      .aclupd_bundle_walk_ready(aclupd_bundle_walk_ready),
+      .lpmupd_walk_ready       (lpmupd_walk_ready),
+      .router_occupancy        (router_occupancy),
+      .router_stash_used       (router_stash_used),
+      .aclupd_occupancy        (aclupd_occupancy),
+      .acl_upd_stash_flags     (acl_stash_flags),
+      .lpmupd_route_count      (lpmupd_route_count),
+      .upd_csr_occupancy       (upd_csr_occupancy),
+      .upd_csr_stash_used      (upd_csr_stash_used)
+  );
 
   dmt_upd_command u_command (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .init_done                  (init_done_q),
+      .init_done                  (upd_csr_init_done),
       .cmdrx_upd_valid            (cmdrx_upd_valid),
       .upd_cmdrx_ready            (upd_cmdrx_ready),
       .cmdrx_upd_command          (cmdrx_upd_command),
@@ -268,7 +265,7 @@ module dmt_update_engine
       .lpmupd_command_log_append  (lpmupd_command_log_append),
       .lpmupd_command_log_record  (lpmupd_command_log_record),
       .lpmupd_command_releasing   (lpmupd_releasing),
-      .upd_command_occupancy      (table_occupancy),
+      .upd_command_occupancy      (upd_csr_occupancy),
       .upd_csr_command_error      (upd_csr_command_error)
   );
 
@@ -329,9 +326,6 @@ module dmt_update_engine
   );
 
   // acl operations and layout commands of tables 1 and 5
-  assign bundle_aclupd_walk_valid = bundle_upd_walk_valid &&
-      bundle_upd_walk_write.kind == RECORD_ACL;
-
   dmt_acl_update u_acl_update (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -375,9 +369,6 @@ module dmt_update_engine
   );
 
   // route operations of table 3 and the route records of the walk
-  assign bundle_lpmupd_walk_valid = bundle_upd_walk_valid &&
-      bundle_upd_walk_write.kind == RECORD_ROUTE;
-
   dmt_lpm_update u_lpm_update (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -415,55 +406,5 @@ module dmt_update_engine
       .lpm_upd_free_nodes      (upd_csr_lpm_free_nodes),
       .lpm_upd_free_results    (upd_csr_lpm_free_results)
   );
-
-  // the route sub-unit is ready whenever it is idle, so its ready counts only
-  // for a route record
-  assign lpmupd_bundle_walk_ready = bundle_lpmupd_walk_valid && lpmupd_walk_ready;
-
-  // every walk write goes to the sub-unit of its record kind
-  assign upd_bundle_walk_ready = router_bundle_walk_ready || aclupd_bundle_walk_ready ||
-      lpmupd_bundle_walk_ready;
-
-  // acl stash fill, counted from the flags like the exact-match stash
-  for (genvar a = 0; a < ACL_TABLES; a++) begin : g_acl_stash_used
-    logic [STASH_USED_W-1:0] stash_used;
-
-    always_comb begin
-      stash_used = '0;
-      for (int i = 0; i < ACL_STASH; i++) begin
-        stash_used = stash_used + STASH_USED_W'(acl_upd_stash[a][i].flags != FLAGS_EMPTY);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        acl_stash_used_q[a] <= '0;
-      end else begin
-        acl_stash_used_q[a] <= stash_used;
-      end
-    end
-  end
-
-  // fill by table id, routes for the route table
-  always_comb begin
-    table_occupancy  = '0;
-    table_stash_used = '0;
-    for (int unsigned e = 0; e < EM_TABLES; e++) begin
-      table_occupancy[EM_TABLE_ID[e]]  = router_occupancy[e];
-      table_stash_used[EM_TABLE_ID[e]] = router_stash_used[e];
-    end
-    for (int unsigned a = 0; a < ACL_TABLES; a++) begin
-      table_occupancy[acl_table_id(a)]  = aclupd_occupancy[a];
-      table_stash_used[acl_table_id(a)] = acl_stash_used_q[a];
-    end
-    for (int unsigned t = 0; t < TABLE_COUNT; t++) begin
-      if (TABLE_KIND[t] == KIND_LPM) begin
-        table_occupancy[t] = lpmupd_route_count;
-      end
-    end
-  end
-
-  assign upd_csr_occupancy  = table_occupancy;
-  assign upd_csr_stash_used = table_stash_used;
 
 endmodule

@@ -547,7 +547,7 @@ bind dmt_update_engine dmt_update_checker u_dmt_update_checker (
     .lpmupd_command          (command_lpmupd_command),
     .lpmupd_idle             (lpmupd_idle),
     .lpmupd_log_append       (lpmupd_command_log_append),
-    .lpmupd_walk_ready       (lpmupd_bundle_walk_ready),
+    .lpmupd_walk_ready       (u_status.lpmupd_bundle_walk_ready),
     .lpmupd_releasing        (lpmupd_releasing),
     .kb_select_write         (upd_kb_select_write),
     .upd_lpm_node_req_valid  (upd_lpm_node_req_valid),

@@ -32,6 +32,7 @@ rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/dmt_upd_router.sv
 rtl/dmt_upd_command.sv
+rtl/dmt_upd_status.sv
 rtl/dmt_update_engine.sv
 rtl/checkers/dmt_em_checker.sv
 rtl/checkers/dmt_acl_checker.sv

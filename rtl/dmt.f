@@ -33,6 +33,7 @@ rtl/dmt_lpm_plan.sv
 rtl/dmt_lpm_update.sv
 rtl/dmt_upd_command.sv
 rtl/dmt_upd_router.sv
+rtl/dmt_em_maint.sv
 rtl/dmt_upd_status.sv
 rtl/dmt_update_engine.sv
 rtl/dmt_bundle_log.sv

@@ -115,64 +115,53 @@ module dmt_update_engine
 
   localparam int unsigned EM_INDEX_W = $clog2(EM_TABLES);
 
-  logic                                                         command_emupd_start;
-  logic                                                         command_emupd_delete;
-  logic            [       EM_INDEX_W-1:0]                      command_emupd_table;
-  logic            [     EM_KEY_W_MAX-1:0]                      command_emupd_key;
-  action_t                                                      command_emupd_action;
-  logic            [      LOG_INDEX_W-1:0]                      command_emupd_log_index;
-  logic                                                         emupd_command_done;
-  status_e                                                      emupd_command_status;
-  logic                                                         emupd_command_log_append;
-  log_record_t                                                  emupd_command_log_record;
-  logic                                                         emupd_command_cancel;
-  logic            [      LOG_INDEX_W-1:0]                      emupd_command_cancel_index;
+  logic                                                      command_emupd_start;
+  logic                                                      command_emupd_delete;
+  logic         [       EM_INDEX_W-1:0]                      command_emupd_table;
+  logic         [     EM_KEY_W_MAX-1:0]                      command_emupd_key;
+  action_t                                                   command_emupd_action;
+  logic         [      LOG_INDEX_W-1:0]                      command_emupd_log_index;
+  logic                                                      emupd_command_done;
+  status_e                                                   emupd_command_status;
+  logic                                                      emupd_command_log_append;
+  log_record_t                                               emupd_command_log_record;
+  logic                                                      emupd_command_cancel;
+  logic         [      LOG_INDEX_W-1:0]                      emupd_command_cancel_index;
 
-  logic            [       EM_INDEX_W-1:0]                      emupd_router_table;
-  logic            [         EM_BANKS-1:0]                      emupd_router_req_valid;
-  logic            [         EM_BANKS-1:0]                      router_emupd_req_ready;
-  em_maint_req_t   [         EM_BANKS-1:0]                      emupd_router_req;
-  logic                                                         emupd_router_fill;
-  logic                                                         emupd_router_free;
-  logic            [         EM_BANKS-1:0]                      router_emupd_rsp_valid;
-  em_entry_t       [         EM_BANKS-1:0][        EM_WAYS-1:0] router_emupd_rsp_entries;
-  em_stash_write_t                                              emupd_router_stash_write;
-  em_entry_t       [         EM_STASH-1:0]                      router_emupd_stash;
-  logic            [   EM_OCCUPANCY_W-1:0]                      router_emupd_occupancy;
-  logic            [        EM_TABLES-1:0][ EM_OCCUPANCY_W-1:0] router_occupancy;
-  logic            [        EM_TABLES-1:0][   STASH_USED_W-1:0] router_stash_used;
-  logic                                                         router_bundle_walk_ready;
+  logic         [        EM_TABLES-1:0][ EM_OCCUPANCY_W-1:0] router_occupancy;
+  logic         [        EM_TABLES-1:0][   STASH_USED_W-1:0] router_stash_used;
+  logic                                                      router_bundle_walk_ready;
 
-  logic                                                         command_aclupd_start;
-  command_t                                                     command_aclupd_command;
-  logic                                                         command_aclupd_log_full;
-  logic            [      LOG_INDEX_W-1:0]                      command_aclupd_log_index;
-  logic                                                         aclupd_command_done;
-  status_e                                                      aclupd_command_status;
-  logic                                                         aclupd_command_log_append;
-  log_record_t                                                  aclupd_command_log_record;
-  logic                                                         aclupd_command_cancel;
-  logic            [      LOG_INDEX_W-1:0]                      aclupd_command_cancel_index;
-  logic                                                         bundle_aclupd_walk_valid;
-  logic                                                         aclupd_bundle_walk_ready;
-  logic            [       ACL_TABLES-1:0][ACL_OCCUPANCY_W-1:0] aclupd_occupancy;
-  entry_flags_t    [       ACL_TABLES-1:0][      ACL_STASH-1:0] acl_stash_flags;
+  logic                                                      command_aclupd_start;
+  command_t                                                  command_aclupd_command;
+  logic                                                      command_aclupd_log_full;
+  logic         [      LOG_INDEX_W-1:0]                      command_aclupd_log_index;
+  logic                                                      aclupd_command_done;
+  status_e                                                   aclupd_command_status;
+  logic                                                      aclupd_command_log_append;
+  log_record_t                                               aclupd_command_log_record;
+  logic                                                      aclupd_command_cancel;
+  logic         [      LOG_INDEX_W-1:0]                      aclupd_command_cancel_index;
+  logic                                                      bundle_aclupd_walk_valid;
+  logic                                                      aclupd_bundle_walk_ready;
+  logic         [       ACL_TABLES-1:0][ACL_OCCUPANCY_W-1:0] aclupd_occupancy;
+  entry_flags_t [       ACL_TABLES-1:0][      ACL_STASH-1:0] acl_stash_flags;
 
-  logic                                                         command_lpmupd_start;
-  command_t                                                     command_lpmupd_command;
-  logic                                                         command_lpmupd_log_full;
-  logic                                                         lpmupd_command_done;
-  status_e                                                      lpmupd_command_status;
-  logic                                                         lpmupd_command_log_append;
-  log_record_t                                                  lpmupd_command_log_record;
-  logic                                                         bundle_lpmupd_walk_valid;
-  logic                                                         lpmupd_walk_ready;
+  logic                                                      command_lpmupd_start;
+  command_t                                                  command_lpmupd_command;
+  logic                                                      command_lpmupd_log_full;
+  logic                                                      lpmupd_command_done;
+  status_e                                                   lpmupd_command_status;
+  logic                                                      lpmupd_command_log_append;
+  log_record_t                                               lpmupd_command_log_record;
+  logic                                                      bundle_lpmupd_walk_valid;
+  logic                                                      lpmupd_walk_ready;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                         lpmupd_idle;
+  logic                                                      lpmupd_idle;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                         lpmupd_releasing;
-  logic            [LPM_ROUTE_COUNT_W-1:0]                      lpmupd_route_count;
+  logic                                                      lpmupd_releasing;
+  logic         [LPM_ROUTE_COUNT_W-1:0]                      lpmupd_route_count;
 
   // init done, walk steering and fill by table id
   for (genvar a = 0; a < ACL_TABLES; a++) begin : g_acl_stash
@@ -269,7 +258,8 @@ module dmt_update_engine
       .upd_csr_command_error      (upd_csr_command_error)
   );
 
-  dmt_em_update u_em_update (
+  // exact-match operations and the write routing to the engines
+  dmt_em_maint u_em_maint (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .command_emupd_start       (command_emupd_start),
@@ -284,45 +274,18 @@ module dmt_update_engine
       .emupd_command_log_record  (emupd_command_log_record),
       .emupd_command_cancel      (emupd_command_cancel),
       .emupd_command_cancel_index(emupd_command_cancel_index),
-      .emupd_router_table        (emupd_router_table),
-      .emupd_router_req_valid    (emupd_router_req_valid),
-      .router_emupd_req_ready    (router_emupd_req_ready),
-      .emupd_router_req          (emupd_router_req),
-      .emupd_router_fill         (emupd_router_fill),
-      .emupd_router_free         (emupd_router_free),
-      .router_emupd_rsp_valid    (router_emupd_rsp_valid),
-      .router_emupd_rsp_entries  (router_emupd_rsp_entries),
-      .emupd_router_stash_write  (emupd_router_stash_write),
-      .router_emupd_stash        (router_emupd_stash),
-      .router_emupd_occupancy    (router_emupd_occupancy)
-  );
-
-  dmt_upd_router u_router (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .emupd_router_table      (emupd_router_table),
-      .emupd_router_req_valid  (emupd_router_req_valid),
-      .router_emupd_req_ready  (router_emupd_req_ready),
-      .emupd_router_req        (emupd_router_req),
-      .emupd_router_fill       (emupd_router_fill),
-      .emupd_router_free       (emupd_router_free),
-      .router_emupd_rsp_valid  (router_emupd_rsp_valid),
-      .router_emupd_rsp_entries(router_emupd_rsp_entries),
-      .emupd_router_stash_write(emupd_router_stash_write),
-      .router_emupd_stash      (router_emupd_stash),
-      .router_emupd_occupancy  (router_emupd_occupancy),
-      .bundle_upd_walk_valid   (bundle_upd_walk_valid),
-      .router_bundle_walk_ready(router_bundle_walk_ready),
-      .bundle_upd_walk_write   (bundle_upd_walk_write),
-      .upd_em_req_valid        (upd_em_req_valid),
-      .em_upd_req_ready        (em_upd_req_ready),
-      .upd_em_req              (upd_em_req),
-      .em_upd_rsp_valid        (em_upd_rsp_valid),
-      .em_upd_rsp_entries      (em_upd_rsp_entries),
-      .upd_em_stash_write      (upd_em_stash_write),
-      .em_upd_stash            (em_upd_stash),
-      .router_occupancy        (router_occupancy),
-      .router_stash_used       (router_stash_used)
+      .bundle_upd_walk_valid     (bundle_upd_walk_valid),
+      .router_bundle_walk_ready  (router_bundle_walk_ready),
+      .bundle_upd_walk_write     (bundle_upd_walk_write),
+      .upd_em_req_valid          (upd_em_req_valid),
+      .em_upd_req_ready          (em_upd_req_ready),
+      .upd_em_req                (upd_em_req),
+      .em_upd_rsp_valid          (em_upd_rsp_valid),
+      .em_upd_rsp_entries        (em_upd_rsp_entries),
+      .upd_em_stash_write        (upd_em_stash_write),
+      .em_upd_stash              (em_upd_stash),
+      .router_occupancy          (router_occupancy),
+      .router_stash_used         (router_stash_used)
   );
 
   // acl operations and layout commands of tables 1 and 5

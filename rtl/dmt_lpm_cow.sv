@@ -76,6 +76,8 @@ module dmt_lpm_cow
   logic       [   DATA_W-1:0] request_data_q;
   logic                       request_open;
   logic                       request_load;
+  logic                       write_held;
+  logic                       data_load;
   logic       [ADDRESS_W-1:0] request_address;
 
   function automatic logic [SLOT_W-1:0] next_slot(logic [SLOT_W-1:0] slot);
@@ -142,8 +144,12 @@ module dmt_lpm_cow
 
   // A step is granted when the request register takes it, which is before the
   // memory does. The count of reads in flight covers the held read as well.
+  // A write never follows a held write in the next cycle, so the wide data
+  // register loads on register state alone and the memory ready reaches only
+  // the narrow fields.
   assign request_open = !request_valid_q || memory_cow_req_ready;
-  assign write_grant = write_wanted && request_open;
+  assign write_held = request_valid_q && request_write_q;
+  assign write_grant = write_wanted && !write_held && request_open;
   assign read_grant = !write_wanted && read_wanted && request_open;
   assign request_load = write_grant || read_grant || (single_read && request_open);
 
@@ -170,7 +176,15 @@ module dmt_lpm_cow
     if (request_load) begin
       request_write_q   <= write_wanted;
       request_address_q <= request_address;
-      request_data_q    <= write_edit ? update_cow_data : buffer_q[head_q];
+    end
+  end
+
+  // the data of the next write, held from the cycle its write is taken
+  assign data_load = !write_held;
+
+  always_ff @(posedge clk) begin
+    if (data_load) begin
+      request_data_q <= write_edit ? update_cow_data : buffer_q[head_q];
     end
   end
 

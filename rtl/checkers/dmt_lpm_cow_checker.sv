@@ -23,7 +23,7 @@ module dmt_lpm_cow_checker #(
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  // a held request stays as it is until the memory takes it
+  // a held request stays as it is until the memory takes it; a read carries no data
   a_request_held :
   assert property (
       cow_memory_req_valid && !memory_cow_req_ready |=>
@@ -31,9 +31,12 @@ module dmt_lpm_cow_checker #(
       cow_memory_req_write
   ) && $stable(
       cow_memory_req_address
-  ) && $stable(
-      cow_memory_req_data
   ));
+
+  a_write_data_held :
+  assert property (
+      cow_memory_req_valid && cow_memory_req_write && !memory_cow_req_ready |=>
+      $stable(cow_memory_req_data));
 
   // a job ends with its last request taken
   a_done_drained :

@@ -109,6 +109,14 @@ The stash of each engine is a flop array written by the update engine
 (``em_upd_stash``). Ready is low until the engine has cleared its memories
 after reset, and ``em_init_done`` then rises and stays high.
 
+Ready is driven from a register. A lookup valid at the key stage reads both
+banks in the next cycle, so the engine sets the ready of cycle k+1 from the
+lookup start of cycle k and the next state of the clear. Each ACL memory does
+the same with its lookup valid of s1, the owner written in that cycle and
+the next state of the clear, because its read issue follows in s2. The value
+is the same as that of the slot arbiter in every cycle, and the bound
+checkers compare the two.
+
 Update registers
 ~~~~~~~~~~~~~~~~
 
@@ -131,6 +139,14 @@ to every read of an ACL operation. Inside an ACL engine the stash compares
 the keys in the read issue cycle, registers the result with the flags of its
 entries and the flag owner parity of that cycle, and applies the flags in the
 next cycle, so the parity port drives registers only.
+
+The route sub-unit has one request register per memory in ``dmt_lpm_cow``.
+Its address and kind load when the register is empty or its request is
+taken, but its node or action data loads in every cycle in which it does not
+hold a write, so the memory's ready steers no wide enable. A write is loaded
+only into an empty register or one that holds a read, so two writes to one
+memory are presented at least two cycles apart. The data presented with a
+read has no meaning.
 
 A write of a sweep or rollback lands at most two cycles after the walk hands
 it over. An OPEN is accepted no earlier than two cycles after the last walk

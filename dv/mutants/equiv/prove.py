@@ -10,8 +10,10 @@ run report PASS; FAIL, UNKNOWN, a time-out or a missing tool fails the run.
 
 import argparse
 import os
+import signal
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
@@ -19,23 +21,53 @@ sys.path.insert(0, os.path.dirname(HERE))
 import run  # noqa: E402
 
 
+def descendants(root):
+    parents = {}
+    for name in os.listdir("/proc"):
+        if name.isdigit():
+            try:
+                with open(f"/proc/{name}/stat", encoding="utf-8") as handle:
+                    parents[int(name)] = int(handle.read().rsplit(")", 1)[1].split()[1])
+            except (OSError, IndexError, ValueError):
+                pass
+    found = []
+    frontier = [root]
+    while frontier:
+        children = [pid for pid, parent in parents.items() if parent in frontier]
+        found += children
+        frontier = children
+    return found
+
+
 def run_tool(command, source, work, log, timeout):
+    start = time.monotonic()
     try:
         with open(log, "w", encoding="utf-8") as handle:
-            subprocess.run(command, cwd=source, stdout=handle, stderr=subprocess.STDOUT,
-                           stdin=subprocess.DEVNULL, timeout=timeout, check=False)
+            process = subprocess.Popen(command, cwd=source, stdout=handle,
+                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                       start_new_session=True)
+            try:
+                process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                # eqy starts yosys in sessions of its own, so the whole tree goes
+                for pid in [process.pid, *descendants(process.pid)]:
+                    try:
+                        os.kill(pid, signal.SIGKILL)
+                    except ProcessLookupError:
+                        pass
+                process.wait()
+                return "TIMEOUT", f"no end after {timeout:.0f} s, log: {log}"
     except OSError as error:
         return "ERROR", f"cannot start {command[0]}: {error}"
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT", f"no end after {timeout} s, log: {log}"
+    seconds = time.monotonic() - start
     # eqy and sby leave a file named after the outcome in their work folder
     for status in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR"):
         if os.path.exists(os.path.join(work, status)):
-            return status, f"log: {log}"
-    return "ERROR", f"no outcome, log: {log}"
+            return status, f"{seconds:.0f} s, log: {log}"
+    return "ERROR", f"no outcome after {seconds:.0f} s, log: {log}"
 
 
-def prove(identity, root, build, timeout):
+def prove(identity, root, build, timeout, jobs):
     folder = os.path.join(os.path.abspath(build), identity)
     source = os.path.join(folder, "src")
     equiv = os.path.join("dv", "mutants", "equiv")
@@ -43,7 +75,8 @@ def prove(identity, root, build, timeout):
     if not os.path.isfile(os.path.join(root, config)):
         return [("ERROR", f"no {config}")]
     run.copy_tree(root, source, build)
-    results = [run_tool(["eqy", "-f", "-d", os.path.join(folder, "eqy"), config], source,
+    results = [run_tool(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(folder, "eqy"), config],
+                        source,
                         os.path.join(folder, "eqy"), os.path.join(folder, "eqy.log"), timeout)]
     for name in sorted(os.listdir(os.path.join(root, equiv))):
         if name.startswith(f"{identity}_") and name.endswith(".sby"):
@@ -60,11 +93,12 @@ def main():
     parser.add_argument("--build", default="build/mutants/equiv")
     parser.add_argument("--root", default=".")
     parser.add_argument("--timeout", type=float, default=1800.0)
+    parser.add_argument("--jobs", type=int, default=1, help="partitions that eqy proves at once")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     failed = 0
     for identity in args.ids:
-        results = prove(identity, root, args.build, args.timeout)
+        results = prove(identity, root, args.build, args.timeout, args.jobs)
         for status, detail in results:
             print(f"{status:<8} {identity}  {detail}", flush=True)
         failed += any(status != "PASS" for status, _ in results)

@@ -249,8 +249,12 @@ When one operation needs both an array block and a new reserve block of one
 size in one memory, the specification does not say which of the two takes
 the lower address. The model keeps one placement for each order and drops
 one as soon as a completion rules it out. Where the two predict different
-outcomes, either is accepted and the model prints a note. In the rows of
-``dv/tests.list`` the two have not differed.
+outcomes, either is accepted and the model prints a note. They differed once
+in the route rows of ``dv/tests.list``, in ``top_route_exhaust`` (seed 43).
+On the add that runs out of nodes in the fourth bundle, the placement that
+gives the array the lower block predicts NO_RESOURCES and the other OK. The
+design completed NO_RESOURCES, so the row went on with the first placement
+alone.
 
 Open points of the specification
 --------------------------------

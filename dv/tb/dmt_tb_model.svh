@@ -156,6 +156,7 @@ class dmt_route_space;
   // the specification does not say which of the two comes first. Each way is kept as a
   // placement of its own until the outcomes tell them apart.
   bit reserve_first;
+  int failed_memory;
 
   dmt_buddy_space memory[9];
   int routes_at[string];
@@ -219,6 +220,7 @@ class dmt_route_space;
     int taken_address[$];
     int taken_order[$];
     bit ok = 1'b1;
+    failed_memory = -1;
 
     for (int l = 0; l <= last; l++) begin
       path[l] = $sformatf("%0d_%0d_%h", 2 * rule.vrf + rule.family, l, prefix_trim(rule.prefix, 8 * l));
@@ -311,6 +313,7 @@ class dmt_route_space;
       end
     end
 
+    if (!ok) failed_memory = memories[placed.size()-1];
     if (!ok || !keep) begin
       foreach (taken_memory[i]) memory[taken_memory[i]].give(taken_address[i], taken_order[i]);
       return ok;
@@ -704,8 +707,12 @@ class dmt_model;
       else if (fits != one) fits = -1;
     end
     if (fits == -1)
-      $display("NOTE route table: the two placements differ on %s of %s",
-               is_add ? "an add" : "a delete", rule.id());
+      foreach (route_live[i])
+        $display("NOTE route table: the placement that takes the %s block first %s %s of %s",
+                 route_live[i].reserve_first ? "reserve" : "array",
+                 route_live[i].operate(rule, is_add, 1'b0) ? "fits" : $sformatf(
+                 "finds no block in memory %0d for", route_live[i].failed_memory),
+                 is_add ? "an add" : "a delete", rule.id());
     return fits;
   endfunction
 

@@ -705,6 +705,75 @@ class dmt_trie_tests;
   // completes, so that its first operation lands at every point of the release after the walk.
   bit stagger;
 
+  localparam int LADDER[4] = '{9, 17, 33, 65};
+
+  // Free count of one memory, read back to back while watching is set. Two reads wait in the
+  // host's queue at all times, so that a read is taken every other cycle.
+  bit watching;
+  longint watch_cycles[$];
+  int watch_values[$];
+
+  task watch_free(int memory);
+    logic [15:0] address = memory == 8 ? 16'h3a0 : 16'(16'h380 + 4 * memory);
+    watch_cycles.delete();
+    watch_values.delete();
+    test.host.response_ready_percent = 100;
+    watching = 1'b1;
+    fork
+      begin
+        dmt_axil_request pending[$];
+        while (watching || pending.size() > 0) begin
+          while (watching && pending.size() < 2) begin
+            dmt_axil_request request = new();
+            request.address = address;
+            test.host.reads.push_back(request);
+            pending.push_back(request);
+          end
+          @(posedge test.vif.clk);
+          while (pending.size() > 0 && (pending[0].done || pending[0].lost)) begin
+            if (pending[0].done && pending[0].response === 2'b00) begin
+              watch_cycles.push_back(pending[0].address_cycle);
+              watch_values.push_back(int'(pending[0].read_data[15:0]));
+            end
+            void'(pending.pop_front());
+          end
+        end
+      end
+    join_none
+  endtask
+
+  task stop_watch();
+    test.cycles(40);
+    watching = 1'b0;
+    test.cycles(20);
+    test.host.response_ready_percent = 70;
+  endtask
+
+  // Every watched read taken from cycle first up to cycle last must give the settled count. A
+  // read in the cycle of the completion counts, because the counts settle before it.
+  function int expect_settled(longint first, longint last, int expected, string what);
+    int reads = 0;
+    int wrong = 0;
+    foreach (watch_cycles[i]) begin
+      if (watch_cycles[i] < first || watch_cycles[i] >= last) continue;
+      reads++;
+      if (watch_values[i] == expected) continue;
+      if (wrong == 0)
+        dmt_report::error($sformatf(
+                          "%s: free count read %0d in cycle %0d, %0d cycles from the completion in cycle %0d, settled count %0d",
+                          what,
+                          watch_values[i],
+                          watch_cycles[i],
+                          watch_cycles[i] - first,
+                          first,
+                          expected
+                          ));
+      wrong++;
+    end
+    if (wrong > 1) dmt_report::error($sformatf("%s: %0d of %0d reads not settled", what, wrong, reads));
+    return reads;
+  endfunction
+
   task race_round(string race, int round);
     int vrf = 80 + round;
     int memory = round % 3 == 0 ? 2 : (round % 3 == 1 ? 8 : 7);
@@ -718,6 +787,7 @@ class dmt_trie_tests;
     dmt_rule members[$];
     dmt_rule others[$];
     dmt_rule deleted[$];
+    dmt_rule ladder[$];
     dmt_command operations[$];
     dmt_command closing;
     dmt_command commit;
@@ -740,8 +810,20 @@ class dmt_trie_tests;
     others.push_back(ipv4(vrf, 24, {8'd12, seconds[0], 16'h0200}));
     others.push_back(ipv4(vrf, 16, {8'd21, seconds[0], 16'h0}));
     for (int i = 0; i < 2; i++) others.push_back(ipv6(vrf, 64, {~stem, seconds[i], 8'h0}));
+
+    // Arrays of 9, 17, 33 and 65 in the same memory, which the shrinking bundle deletes whole.
+    // Their reserve blocks of 16 to 128 are released after the one of 8, one order after the
+    // other, so that the release outlasts the walk by a few cycles.
+    foreach (LADDER[j])
+      for (int i = 0; i < LADDER[j]; i++)
+        case (memory)
+          2: ladder.push_back(ipv4(vrf, 24, {8'(40 + j), 8'(i), 8'($urandom()), 8'h0}));
+          7: ladder.push_back(ipv6(vrf, 64, {16'(16'hfc00 + j), stem[31:0], 8'(i), 8'($urandom())}));
+          default: ladder.push_back(ipv4(vrf, 16, {8'(50 + j), 8'(i), 16'h0}));
+        endcase
     add_all(members, operations);
     add_all(others, operations);
+    add_all(ladder, operations);
     bundle(operations, OP_BUNDLE_COMMIT, closing);
     expect_all_ok(operations, closing, {what, ", setup"});
     if (arrays_of(memory, 8) != 1)
@@ -755,10 +837,13 @@ class dmt_trie_tests;
                         ));
     check_free({what, " setup"}, free_before);
     probe(members, 16);
+    probe(ladder, 8);
 
     // shrink below 5, then OPEN right behind the COMMIT
+    watch_free(memory);
     members.shuffle();
     operations.delete();
+    delete_all(ladder, operations);
     while (members.size() > kept) begin
       deleted.push_back(members.pop_back());
       operations.push_back(test.make_route_delete(deleted[$]));
@@ -773,15 +858,20 @@ class dmt_trie_tests;
     end
 
     // Re-adds grow the array back to 5 or more, so that the bundle sets aside a reserve block of
-    // the size whose last reserve block the sweep is releasing.
-    if (race == "operation" || (race == "failed" && round % 2 == 1))
+    // the size whose last reserve block the sweep is releasing. The largest ladder array is then
+    // grown again through every block size, and the end of the bundle releases each of them.
+    if (race == "operation" || (race == "failed" && round % 2 == 1)) begin
       for (int i = 0; i < 5 - kept; i++)
         extra.push_back(test.send(test.make_route_add(deleted[i]), 1'b1));
+      for (int i = ladder.size() - LADDER[$size(LADDER)-1]; i < ladder.size(); i++)
+        extra.push_back(test.send(test.make_route_add(ladder[i]), 1'b1));
+    end
     if (race == "failed")
       extra.push_back(test.send(test.make_route_delete(ipv4(vrf, 24, {8'd13, 24'h0})), 1'b1));
     closing =
         test.send(test.make_control(race == "failed" ? OP_BUNDLE_COMMIT : OP_BUNDLE_ABORT), 1'b1);
     test.wait_commands();
+    stop_watch();
 
     expect_all_ok(operations, commit, {what, ", shrinking bundle"});
     test.expect_status(reopen, STATUS_OK, {what, ", OPEN behind the commit"});
@@ -803,12 +893,33 @@ class dmt_trie_tests;
 
     // right after the closing command, and again after a long quiet spell
     check_free({what, " after the race"}, free_after);
+
+    // The free count from the completion of the OPEN up to the first add behind it, and from
+    // the closing command on. A bundle without adds changes no free count.
+    begin
+      int settled[9];
+      int arrays[9][int];
+      longint adds_from = test.env.cycle;
+      int open_reads;
+      int close_reads;
+      foreach (extra[i])
+        if (extra[i].opcode() == OP_ROUTE_ADD && extra[i].first_cycle < adds_from)
+          adds_from = extra[i].first_cycle;
+      derive_free(settled, arrays);
+      open_reads = expect_settled(reopen.completion_cycle, adds_from, settled[memory], {
+                                  what, ", behind the OPEN"});
+      close_reads = expect_settled(closing.completion_cycle, test.env.cycle, settled[memory], {
+                                   what, ", behind the closing command"});
+      $display("MEASURE trie_release_race %s settled_reads open=%0d closed=%0d", what, open_reads,
+               close_reads);
+    end
     test.cycles(5_000);
     check_free({what, " after 5000 more cycles"}, free_later);
     expect_free(free_after, free_later, {what, ", free counts moving with no walk"});
     probe(members, 16);
     probe(deleted, 16);
     probe(others, 8);
+    probe(ladder, 8);
   endtask
 endclass
 

@@ -214,10 +214,59 @@ model's prediction so that it executes the table and, for ``HIT_COUNT`` or
 ``MISS_COUNT``, hits or misses there. A design that counted the key one cycle
 early fails the first read, and one that counted it one cycle late fails the
 second. The row then searches for the first read that includes a key and
-prints it. On the present design that read comes 86, 74, 64, 31, 18 and 6
-cycles before the result for tables 0 to 5, the same for the three counters
+prints it. On the present design (``make test``) that read comes 86, 74, 64,
+31, 18 and 6 cycles before the result for tables 0 to 5, the same for the three counters
 of a table, so the 18 reads before the result fail and the row is a known
 failure.
+
+Reserve release race
+--------------------
+
+The ``top_trie_release_race*`` rows commit a bundle that leaves a block size
+of one memory (level 2, the results or level 7, in turn) with no array, and
+queue an OPEN right behind the COMMIT, so that the bundle behind it meets the
+release of the reserve blocks that the committed set no longer needs. The
+same bundle deletes whole arrays of 9, 17, 33 and 65 entries in that memory,
+so that the reserve blocks of 16 to 128 are released after the one of 8 and
+the release outlasts the walk. The bundle behind the OPEN is empty and
+aborted (``race=abort``), grows the shrunk array and the array of 65 again
+and is aborted (``race=operation``), or fails on the delete of an absent
+route, with the same growth in every second round (``race=failed``). The
+stagger row sends the first operation 2 more cycles after the OPEN
+completes in each round.
+
+While the race runs, the free count of that memory is read in every second
+cycle. Every read taken from the cycle in which the OPEN completes up to the
+first route add behind it, and from the cycle in which the closing command
+completes on, must equal the count derived from the committed routes. The
+free counts of every memory are compared with the derived ones at rest
+after the closing command and again 5,000 cycles later.
+
+The rows were run against the deliberate test bug ``interlock_release``
+(see "Hand-placed faults") with ``make faults FAULTS=interlock_release
+FAULT_CHECKERS=off``, so that only the testbench could catch it.
+
+=================================  ===============================================
+row                                result against the fault, bound checkers off
+=================================  ===============================================
+top_trie_release_race              fails in 5 of 6 rounds, after the OPEN
+top_trie_release_race_operation    fails in 6 of 6 rounds, after the ABORT
+top_trie_release_race_failed       fails in 5 of 6 rounds, after the OPEN or the
+                                   closing COMMIT
+top_trie_release_race_stagger      fails in 13 of 13 rounds
+top_route_pressure_race            passes
+=================================  ===============================================
+
+In every failing round the first wrong read came in the cycle of the
+completion or in the next one, and gave fewer free nodes than settled, by
+reserve blocks not yet released. Without the interlock the OPEN and the
+ABORT completed one or two cycles earlier than with it, and the first route
+operation behind the OPEN in ``top_route_pressure_race`` still completed OK
+in every round, so it did not allocate during the release. The rows as they
+were before, with the bound checkers left out, passed against the fault.
+With the reads, the arrays of 9, 17 and 33 and no growth behind the OPEN,
+they caught it in one round of one row. The same rows pass on the design with the interlock
+(``make test``).
 
 Route table placement
 ---------------------

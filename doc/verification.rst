@@ -242,8 +242,9 @@ completes on, must equal the count derived from the committed routes. The
 free counts of every memory are compared with the derived ones at rest
 after the closing command and again 5,000 cycles later.
 
-The rows were run against the deliberate test bug ``interlock_release``
-(see "Hand-placed faults") with ``make faults FAULTS=interlock_release
+The rows were run against the deliberate test bug ``interlock_release`` of
+``dv/mutants/faults.tsv``, which hides the release from the command unit in
+a copy of the RTL, with ``make faults FAULTS=interlock_release
 FAULT_CHECKERS=off``, so that only the testbench could catch it.
 
 =================================  ===============================================
@@ -265,8 +266,8 @@ operation behind the OPEN in ``top_route_pressure_race`` still completed OK
 in every round, so it did not allocate during the release. The rows as they
 were before, with the bound checkers left out, passed against the fault.
 With the reads, the arrays of 9, 17 and 33 and no growth behind the OPEN,
-they caught it in one round of one row. The same rows pass on the design with the interlock
-(``make test``).
+they caught it in one round of one row. The same rows pass on the design
+with the interlock (``make test``).
 
 Route table placement
 ---------------------

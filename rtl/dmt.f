@@ -11,6 +11,7 @@ rtl/dmt_em_engine.sv
 rtl/dmt_acl_memory.sv
 rtl/dmt_acl_stash.sv
 rtl/dmt_acl_priority.sv
+rtl/dmt_acl_control.sv
 rtl/dmt_acl_engine.sv
 rtl/dmt_lpm_level.sv
 rtl/dmt_lpm_root_table.sv

@@ -47,141 +47,83 @@ module dmt_acl_engine
 );
 
   // memory clear after reset
-  logic                                                init_done;
-  logic                                                init_done_next;
-  logic                                                clear_step;
-  logic       [ACL_BUCKET_W-1:0]                       clear_bucket;
-  logic       [ACL_MEMORIES-1:0]                       memory_init_ready;
+  logic                                             init_memory_clear;
+  logic    [ACL_BUCKET_W-1:0]                       init_memory_bucket;
+  logic                                             init_memory_done_next;
+  logic    [ACL_MEMORIES-1:0]                       memory_init_ready;
 
   // layout
-  logic       [   ACL_MASKS-1:0][       ACL_KEY_W-1:0] mask_q;
-  logic       [   ACL_KEY_W-1:0]                       owner_mask_value;
-  logic       [   ACL_KEY_W-1:0]                       stash_mask_value;
-  logic       [ACL_MEMORIES-1:0]                       owner_write;
-  acl_owner_t [ACL_MEMORIES-1:0]                       memory_owner;
+  logic    [ACL_MEMORIES-1:0]                       layout_memory_owner_write;
+  logic    [   ACL_KEY_W-1:0]                       layout_memory_owner_mask;
+  logic    [   ACL_KEY_W-1:0]                       layout_stash_mask_value;
 
   // lookup pipeline, stage s0 is the key stage
-  logic                                                lookup_start_s0;
-  logic                                                lookup_valid_s1;
-  logic                                                lookup_parity_s1;
-  logic       [   ACL_KEY_W-1:0]                       lookup_key_s1;
-  logic                                                lookup_valid_s2;
-  logic                                                lookup_parity_s2;
-  logic                                                lookup_committed_s2;
-  logic                                                lookup_valid_s3;
-  logic                                                lookup_committed_s3;
-  logic       [   ACL_KEY_W-1:0]                       lookup_key_s3;
-  logic                                                lookup_committed_s4;
+  logic                                             lookup_memory_start_s0;
+  logic                                             lookup_memory_valid_s1;
+  logic                                             lookup_valid_s2;
+  logic                                             lookup_memory_committed_s4;
+  logic    [   ACL_KEY_W-1:0]                       lookup_memory_key_s3;
+  logic    [   ACL_KEY_W-1:0]                       lookup_stash_key_s2;
+  logic                                             lookup_stash_committed_s2;
 
   // memories
-  logic       [ACL_MEMORIES-1:0]                       memory_hit_s5;
-  logic       [ACL_MEMORIES-1:0][  ACL_PRIORITY_W-1:0] memory_priority_s5;
-  logic       [ACL_MEMORIES-1:0][   ACL_RULE_ID_W-1:0] memory_rule_id_s5;
-  action_t    [ACL_MEMORIES-1:0]                       memory_action_s5;
+  logic    [ACL_MEMORIES-1:0]                       memory_hit_s5;
+  logic    [ACL_MEMORIES-1:0][  ACL_PRIORITY_W-1:0] memory_priority_s5;
+  logic    [ACL_MEMORIES-1:0][   ACL_RULE_ID_W-1:0] memory_rule_id_s5;
+  action_t [ACL_MEMORIES-1:0]                       memory_action_s5;
 
   // stash
-  logic       [   ACL_MASKS-1:0]                       stash_hit_s5;
-  logic       [   ACL_MASKS-1:0][  ACL_PRIORITY_W-1:0] stash_priority_s5;
-  logic       [   ACL_MASKS-1:0][   ACL_RULE_ID_W-1:0] stash_rule_id_s5;
-  action_t    [   ACL_MASKS-1:0]                       stash_action_s5;
+  logic    [   ACL_MASKS-1:0]                       stash_hit_s5;
+  logic    [   ACL_MASKS-1:0][  ACL_PRIORITY_W-1:0] stash_priority_s5;
+  logic    [   ACL_MASKS-1:0][   ACL_RULE_ID_W-1:0] stash_rule_id_s5;
+  action_t [   ACL_MASKS-1:0]                       stash_action_s5;
 
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                lookup_valid_s4;
-  logic       [ACL_MEMORIES-1:0]                       memory_read_s2;
-  logic       [ACL_MEMORIES-1:0][        ACL_WAYS-1:0] memory_way_hit_s4;
-  logic       [   ACL_STASH-1:0]                       stash_match_s2;
-  logic       [   ACL_STASH-1:0]                       stash_match_s4;
-  logic       [   ACL_STASH-1:0][ACL_MASK_INDEX_W-1:0] stash_mask_s4;
-  logic       [   ACL_MASKS-1:0]                       mask_hit_s6;
-  logic       [   ACL_MASKS-1:0][  ACL_PRIORITY_W-1:0] mask_priority_s6;
-  logic       [   ACL_MASKS-1:0][   ACL_RULE_ID_W-1:0] mask_rule_id_s6;
-  action_t    [   ACL_MASKS-1:0]                       mask_action_s6;
-  logic       [   ACL_MASKS-1:0]                       mask_win_s6;
+  logic    [ACL_MEMORIES-1:0]                       memory_read_s2;
+  logic    [ACL_MEMORIES-1:0][        ACL_WAYS-1:0] memory_way_hit_s4;
+  logic    [   ACL_STASH-1:0]                       stash_match_s2;
+  logic    [   ACL_STASH-1:0]                       stash_match_s4;
+  logic    [   ACL_STASH-1:0][ACL_MASK_INDEX_W-1:0] stash_mask_s4;
+  logic    [   ACL_MASKS-1:0]                       mask_hit_s6;
+  logic    [   ACL_MASKS-1:0][  ACL_PRIORITY_W-1:0] mask_priority_s6;
+  logic    [   ACL_MASKS-1:0][   ACL_RULE_ID_W-1:0] mask_rule_id_s6;
+  action_t [   ACL_MASKS-1:0]                       mask_action_s6;
+  logic    [   ACL_MASKS-1:0]                       mask_win_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // clear every bucket of every memory, one per cycle, then open the table
-  assign clear_step = !init_done && (&memory_init_ready);
-  assign init_done_next = init_done || (clear_step && clear_bucket == ACL_BUCKET_W'(ACL_BUCKETS - 1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_bucket <= '0;
-      init_done    <= 1'b0;
-    end else if (clear_step) begin
-      clear_bucket <= clear_bucket + 1'b1;
-      init_done    <= init_done_next;
-    end
-  end
-
-  assign acl_init_done = init_done;
-
-  // masks
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_q <= '0;
-    end else if (upd_acl_mask_write) begin
-      mask_q[upd_acl_mask_index] <= upd_acl_mask_value;
-    end
-  end
-
-  assign acl_upd_masks = mask_q;
-  assign owner_mask_value = mask_q[upd_acl_owner.mask];
-  assign stash_mask_value = mask_q[upd_acl_stash_mask];
-
-  for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_owner_write
-    assign owner_write[j] = upd_acl_owner_write && upd_acl_owner_memory == ACL_MEMORY_INDEX_W'(j);
-  end
-
-  assign acl_upd_owners  = memory_owner;
-
-  // key stage
-  assign lookup_start_s0 = seq_acl_lookup_valid && init_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid_s1 <= 1'b0;
-      lookup_valid_s2 <= 1'b0;
-      lookup_valid_s3 <= 1'b0;
-      lookup_valid_s4 <= 1'b0;
-    end else begin
-      lookup_valid_s1 <= lookup_start_s0;
-      lookup_valid_s2 <= lookup_valid_s1;
-      lookup_valid_s3 <= lookup_valid_s2;
-      lookup_valid_s4 <= lookup_valid_s3;
-    end
-  end
-
-  // Lookups are at least two cycles apart, so each key register serves two
-  // stages: lookup_key_s1 in s1 and s2, lookup_key_s3 in s3 and s4.
-  always_ff @(posedge clk) begin
-    if (lookup_start_s0) begin
-      lookup_parity_s1 <= seq_acl_gen_parity;
-      lookup_key_s1    <= kb_acl_key;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_valid_s1) begin
-      lookup_parity_s2 <= lookup_parity_s1;
-    end
-  end
-
-  // read issue: the stash and the flag owner parity are sampled here
-  assign lookup_committed_s2 = lookup_parity_s2 == bundle_acl_flag_parity;
-
-  always_ff @(posedge clk) begin
-    if (lookup_valid_s2) begin
-      lookup_committed_s3 <= lookup_committed_s2;
-      lookup_key_s3       <= lookup_key_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_valid_s3) begin
-      lookup_committed_s4 <= lookup_committed_s3;
-    end
-  end
+  // memory clear, masks, owner writes and the lookup pipeline
+  dmt_acl_control u_control (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .seq_acl_lookup_valid      (seq_acl_lookup_valid),
+      .seq_acl_gen_parity        (seq_acl_gen_parity),
+      .kb_acl_key                (kb_acl_key),
+      .bundle_acl_flag_parity    (bundle_acl_flag_parity),
+      .lookup_memory_start_s0    (lookup_memory_start_s0),
+      .lookup_memory_valid_s1    (lookup_memory_valid_s1),
+      .lookup_engine_valid_s2    (lookup_valid_s2),
+      .lookup_memory_committed_s4(lookup_memory_committed_s4),
+      .lookup_memory_key_s3      (lookup_memory_key_s3),
+      .lookup_stash_key_s2       (lookup_stash_key_s2),
+      .lookup_stash_committed_s2 (lookup_stash_committed_s2),
+      .memory_init_ready         (memory_init_ready),
+      .init_memory_clear         (init_memory_clear),
+      .init_memory_bucket        (init_memory_bucket),
+      .init_memory_done_next     (init_memory_done_next),
+      .acl_init_done             (acl_init_done),
+      .upd_acl_stash_mask        (upd_acl_stash_mask),
+      .upd_acl_mask_write        (upd_acl_mask_write),
+      .upd_acl_mask_index        (upd_acl_mask_index),
+      .upd_acl_mask_value        (upd_acl_mask_value),
+      .upd_acl_owner_write       (upd_acl_owner_write),
+      .upd_acl_owner_memory      (upd_acl_owner_memory),
+      .upd_acl_owner_mask        (upd_acl_owner.mask),
+      .acl_upd_masks             (acl_upd_masks),
+      .layout_memory_owner_write (layout_memory_owner_write),
+      .layout_memory_owner_mask  (layout_memory_owner_mask),
+      .layout_stash_mask_value   (layout_stash_mask_value)
+  );
 
   // memories
   for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_memory
@@ -190,23 +132,23 @@ module dmt_acl_engine
     ) u_memory (
         .clk                       (clk),
         .rst_n                     (rst_n),
-        .init_memory_clear         (!init_done),
-        .init_memory_bucket        (clear_bucket),
-        .init_memory_done_next     (init_done_next),
+        .init_memory_clear         (init_memory_clear),
+        .init_memory_bucket        (init_memory_bucket),
+        .init_memory_done_next     (init_memory_done_next),
         .memory_init_ready         (memory_init_ready[j]),
         .layout_memory_mask_write  (upd_acl_mask_write),
         .layout_memory_mask_index  (upd_acl_mask_index),
         .layout_memory_mask_value  (upd_acl_mask_value),
-        .layout_memory_owner_write (owner_write[j]),
+        .layout_memory_owner_write (layout_memory_owner_write[j]),
         .layout_memory_owner       (upd_acl_owner),
-        .layout_memory_owner_mask  (owner_mask_value),
-        .memory_layout_owner       (memory_owner[j]),
-        .lookup_memory_start_s0    (lookup_start_s0),
+        .layout_memory_owner_mask  (layout_memory_owner_mask),
+        .memory_layout_owner       (acl_upd_owners[j]),
+        .lookup_memory_start_s0    (lookup_memory_start_s0),
         .lookup_memory_key_s0      (kb_acl_key),
-        .lookup_memory_valid_s1    (lookup_valid_s1),
+        .lookup_memory_valid_s1    (lookup_memory_valid_s1),
         .lookup_memory_valid_s2    (lookup_valid_s2),
-        .lookup_memory_committed_s4(lookup_committed_s4),
-        .lookup_memory_key_s3      (lookup_key_s3),
+        .lookup_memory_committed_s4(lookup_memory_committed_s4),
+        .lookup_memory_key_s3      (lookup_memory_key_s3),
         .memory_lookup_read_s2     (memory_read_s2[j]),
         .memory_lookup_way_hit_s4  (memory_way_hit_s4[j]),
         .memory_priority_hit_s5    (memory_hit_s5[j]),
@@ -232,12 +174,12 @@ module dmt_acl_engine
       .upd_acl_stash_index      (upd_acl_stash_index),
       .upd_acl_stash_mask       (upd_acl_stash_mask),
       .upd_acl_stash_entry      (upd_acl_stash_entry),
-      .layout_stash_mask_value  (stash_mask_value),
+      .layout_stash_mask_value  (layout_stash_mask_value),
       .acl_upd_stash            (acl_upd_stash),
       .acl_upd_stash_mask       (acl_upd_stash_mask),
       .lookup_stash_valid_s2    (lookup_valid_s2),
-      .lookup_stash_key_s2      (lookup_key_s1),
-      .lookup_stash_committed_s2(lookup_committed_s2),
+      .lookup_stash_key_s2      (lookup_stash_key_s2),
+      .lookup_stash_committed_s2(lookup_stash_committed_s2),
       .stash_lookup_match_s2    (stash_match_s2),
       .stash_lookup_match_s4    (stash_match_s4),
       .stash_lookup_mask_s4     (stash_mask_s4),
@@ -251,7 +193,7 @@ module dmt_acl_engine
   dmt_acl_priority u_priority (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .layout_priority_owner     (memory_owner),
+      .layout_priority_owner     (acl_upd_owners),
       .memory_priority_hit_s5    (memory_hit_s5),
       .memory_priority_value_s5  (memory_priority_s5),
       .memory_priority_rule_id_s5(memory_rule_id_s5),

@@ -6,6 +6,7 @@ rtl/dmt_em_match.sv
 rtl/dmt_acl_memory.sv
 rtl/dmt_acl_stash.sv
 rtl/dmt_acl_priority.sv
+rtl/dmt_acl_control.sv
 rtl/dmt_acl_engine.sv
 rtl/checkers/dmt_acl_checker.sv
 -f dv/models.f

@@ -54,12 +54,12 @@ policy_discard_keeps_dirty_FILE := rtl/dmt_bundle_ctrl.sv
 policy_discard_keeps_dirty_EDIT := s/end else if (table_write || walk_done) begin/end else if (table_write || sweep_end) begin/
 
 acl_owner_at_compare_SBY := acl_flags
-acl_owner_at_compare_FILE := rtl/dmt_acl_engine.sv
-acl_owner_at_compare_EDIT := s/.lookup_memory_committed_s4(lookup_committed_s4),/.lookup_memory_committed_s4(lookup_parity_s2 == bundle_acl_flag_parity),/
+acl_owner_at_compare_FILE := rtl/dmt_acl_control.sv
+acl_owner_at_compare_EDIT := s/assign lookup_memory_committed_s4 = lookup_committed_s4;/assign lookup_memory_committed_s4 = lookup_parity_s2 == bundle_acl_flag_parity;/
 
 acl_stash_always_committed_SBY := acl_flags
-acl_stash_always_committed_FILE := rtl/dmt_acl_engine.sv
-acl_stash_always_committed_EDIT := s/.lookup_stash_committed_s2(lookup_committed_s2),/.lookup_stash_committed_s2(1'b1),/
+acl_stash_always_committed_FILE := rtl/dmt_acl_control.sv
+acl_stash_always_committed_EDIT := s/assign lookup_stash_committed_s2  = lookup_committed_s2;/assign lookup_stash_committed_s2  = 1'b1;/
 
 buddy_no_merge_SBY := buddy_blocks
 buddy_no_merge_FILE := rtl/dmt_buddy_alloc.sv

@@ -328,7 +328,7 @@ bind dmt_acl_engine dmt_acl_checker u_dmt_acl_checker (
     .acl_upd_owners        (acl_upd_owners),
     .acl_init_done         (acl_init_done),
     .lookup_valid_s2       (lookup_valid_s2),
-    .lookup_valid_s4       (lookup_valid_s4),
+    .lookup_valid_s4       (u_control.lookup_valid_s4),
     .memory_read_s2        (memory_read_s2),
     .memory_way_hit_s4     (memory_way_hit_s4),
     .stash_match_s2        (stash_match_s2),

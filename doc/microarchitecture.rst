@@ -30,6 +30,74 @@ host interface         dmt_cmd_rx, dmt_cpl_tx,      command framing and FIFO, co
 checkers               dmt_*_checker                bound assertion modules, one per unit
 =====================  ===========================  =========================================================
 
+Layout units
+------------
+
+Every instance that holds logic lies inside exactly one layout unit, which is
+laid out whole with the modules below it. The shared primitives
+(``dmt_ram_sp``, ``dmt_slot_arbiter``, ``dmt_hash`` and ``dmt_em_match``)
+belong to the unit that instantiates them.
+
+=========================  =================================================  =========
+unit                       modules                                            instances
+=========================  =================================================  =========
+``dmt_reset_sync``         ``dmt_reset_sync``                                 1
+``dmt_sequencer``          ``dmt_sequencer``, ``dmt_seq_slot``                1
+``dmt_key_builder``        ``dmt_key_builder``                                6
+``dmt_em_engine``          ``dmt_em_engine``, ``dmt_em_stash``,               3
+                           ``dmt_em_compare``, primitives
+``dmt_acl_control``        ``dmt_acl_control``                                2
+``dmt_acl_memory``         ``dmt_acl_memory``, primitives                     32
+``dmt_acl_stash``          ``dmt_acl_stash``, ``dmt_em_match``                2
+``dmt_acl_priority``       ``dmt_acl_priority``                               2
+``dmt_lpm_root_table``     ``dmt_lpm_root_table``, primitives                 1
+``dmt_lpm_level``          ``dmt_lpm_level``, primitives                      8
+``dmt_lpm_result_table``   ``dmt_lpm_result_table``, primitives               1
+``dmt_upd_command``        ``dmt_upd_command``                                1
+``dmt_upd_status``         ``dmt_upd_status``                                 1
+``dmt_em_maint``           ``dmt_em_maint``, ``dmt_em_update``,               1
+                           ``dmt_upd_router``, ``dmt_em_bucket_check``,
+                           ``dmt_em_cuckoo_path``, primitives
+``dmt_acl_update``         ``dmt_acl_update``, ``dmt_acl_router``,            1
+                           ``dmt_acl_slot_check``, primitives
+``dmt_lpm_update``         ``dmt_lpm_update``, ``dmt_lpm_walk``,              1
+                           ``dmt_lpm_plan``, ``dmt_lpm_space``,
+                           ``dmt_lpm_copy``, ``dmt_lpm_cow``,
+                           ``dmt_buddy_alloc``, ``dmt_buddy_bitmap``,
+                           ``dmt_buddy_pair``, primitives
+``dmt_bundle_ctrl``        ``dmt_bundle_ctrl``, ``dmt_bundle_log``,           1
+                           ``dmt_bundle_walk``, primitives
+``dmt_cmd_rx``             ``dmt_cmd_rx``                                     1
+``dmt_cpl_tx``             ``dmt_cpl_tx``                                     1
+``dmt_csr``                ``dmt_csr``                                        1
+=========================  =================================================  =========
+
+The engine tops and the block top are not layout units. Each holds only
+instances and the wires between them.
+
+==========================  =====================================================
+top                         content
+==========================  =====================================================
+``dmt_acl_engine`` (x2)     ``dmt_acl_control``, 16 ``dmt_acl_memory``,
+                            ``dmt_acl_stash`` and ``dmt_acl_priority``
+``dmt_lpm_engine``          ``dmt_lpm_root_table``, 8 ``dmt_lpm_level`` and
+                            ``dmt_lpm_result_table``
+``dmt_update_engine``       ``dmt_upd_command``, ``dmt_upd_status``,
+                            ``dmt_em_maint``, ``dmt_acl_update`` and
+                            ``dmt_lpm_update``. Its assigns only pick the
+                            flags of each ACL stash entry.
+``dmt_top``                 ``dmt_reset_sync``, ``dmt_sequencer``, the key
+                            builders, the exact-match engines, the three engine
+                            tops above, ``dmt_bundle_ctrl`` and the host
+                            interface. Its assigns only split the result struct
+                            and tie off the unused rollback flag of the walk.
+==========================  =====================================================
+
+``dmt_em_maint`` holds only instances and wires as well, but is laid out as
+one unit. It keeps the exact-match update unit and the update router together,
+so that the buses between them stay inside the unit and only the router's
+engine-side ports and the command and walk ports reach its edge.
+
 Stage timing
 ------------
 

@@ -584,7 +584,7 @@ task dmt_test::test_counters();
                               ));
           if (!request.done || request.address_cycle != request.not_before ||
               request.response !== 2'b00 ||
-              !(request.read_data inside {count_before, count_before + 1})) begin
+              (request.read_data !== count_before && request.read_data !== count_before + 1)) begin
             dmt_report::error($sformatf(
                               "read of %s(%0d) for the key of cycle %0d: done %0b, taken at cycle %0d for %0d, response %0d, data %0d, %0d before the key",
                               names[counter],

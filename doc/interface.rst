@@ -536,13 +536,13 @@ counter                                counts the key when                      
 OVERRUN_COUNT                          it is dropped                               k + 2
 RESULT_COUNT                           its result is delivered                     k + 98
 DROP_COUNT, PUNT_COUNT                 its result has that disposition             k + 98
-LOOKUP_COUNT(t)                        its packet executed table t                 k + 96
-HIT_COUNT(t), MISS_COUNT(t)            its packet hit, or missed, in table t       k + 96
+LOOKUP_COUNT(t)                        its result shows table t executed           k + 98
+HIT_COUNT(t), MISS_COUNT(t)            its result shows a hit, or a miss, in t     k + 98
 =====================================  ==========================================  ==========
 
-The three counters of a table thus move in the same cycle, and
-``LOOKUP_COUNT(t)`` equals ``HIT_COUNT(t) + MISS_COUNT(t)`` (modulo 2^32) in
-every read.
+The table counters are taken from the result, so they move in the same
+cycle as RESULT_COUNT, and ``LOOKUP_COUNT(t)`` equals ``HIT_COUNT(t) +
+MISS_COUNT(t)`` (modulo 2^32) in every read.
 
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
@@ -597,8 +597,8 @@ INT_STATUS event and its clear in one cycle    the bit stays set
 counter event and read in one cycle            the read returns the value before the event;
                                                a key or result is counted from the second
                                                cycle after it is seen at its port
-key counted by the tables it executed          a read accepted in or after the cycle in which
-                                               the key's result is at its port sees the key in
+key counted by the tables it executed          a read accepted two or more cycles after the
+                                               key's result is at its port sees the key in
                                                LOOKUP, HIT and MISS; an earlier read does not
 key in the cycle after an accepted key         dropped and counted
 reset and anything                             reset wins

@@ -44,10 +44,7 @@ module dmt_seq_slot #(
     input logic                  bundle_seq_flag_parity,
     input dmt_pkg::miss_policy_t bundle_seq_policy_active,
     input dmt_pkg::miss_policy_t bundle_seq_policy_pending,
-    input logic                  bundle_seq_policy_dirty,
-
-    output logic seq_csr_lookup,
-    output logic seq_csr_hit
+    input logic                  bundle_seq_policy_dirty
 );
 
   import dmt_pkg::*;
@@ -133,17 +130,6 @@ module dmt_seq_slot #(
       engine_hit_resolve    <= engine_seq_hit;
       engine_action_resolve <= engine_seq_action;
       policy_resolve        <= policy_engine;
-    end
-  end
-
-  // lookup and hit events leave together, once the outcome is known
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_csr_lookup <= 1'b0;
-      seq_csr_hit    <= 1'b0;
-    end else begin
-      seq_csr_lookup <= execute_stage[ENGINE_STAGE];
-      seq_csr_hit    <= execute_stage[ENGINE_STAGE] && engine_seq_hit;
     end
   end
 

@@ -160,9 +160,7 @@ module dmt_sequencer
         .bundle_seq_flag_parity   (bundle_seq_flag_parity),
         .bundle_seq_policy_active (bundle_seq_policy_active[t]),
         .bundle_seq_policy_pending(bundle_seq_policy_pending[t]),
-        .bundle_seq_policy_dirty  (bundle_seq_policy_dirty[t]),
-        .seq_csr_lookup           (seq_csr_lookup[t]),
-        .seq_csr_hit              (seq_csr_hit[t])
+        .bundle_seq_policy_dirty  (bundle_seq_policy_dirty[t])
     );
   end
 
@@ -215,10 +213,14 @@ module dmt_sequencer
       seq_csr_result <= 1'b0;
       seq_csr_drop   <= 1'b0;
       seq_csr_punt   <= 1'b0;
+      seq_csr_lookup <= '0;
+      seq_csr_hit    <= '0;
     end else begin
       seq_csr_result <= result_valid;
       seq_csr_drop   <= result_valid && result.disposition == DISP_DROP;
       seq_csr_punt   <= result_valid && result.disposition == DISP_PUNT;
+      seq_csr_lookup <= result_valid ? result.executed : '0;
+      seq_csr_hit    <= result_valid ? result.executed & result.hit : '0;
     end
   end
 

@@ -118,8 +118,6 @@ module dmt_policy_env
   metadata_t                                            seq_kb_metadata;
   logic                                                 seq_engine_lookup_valid;
   logic                                                 seq_engine_gen_parity;
-  logic                                                 seq_csr_lookup;
-  logic                                                 seq_csr_hit;
 
   always_comb begin
     upd_bundle_log_record      = '0;
@@ -271,9 +269,7 @@ module dmt_policy_env
       .bundle_seq_flag_parity   (bundle_flag_parity),
       .bundle_seq_policy_active (bundle_seq_policy_active[TABLE_INDEX]),
       .bundle_seq_policy_pending(bundle_seq_policy_pending[TABLE_INDEX]),
-      .bundle_seq_policy_dirty  (bundle_seq_policy_dirty[TABLE_INDEX]),
-      .seq_csr_lookup           (seq_csr_lookup),
-      .seq_csr_hit              (seq_csr_hit)
+      .bundle_seq_policy_dirty  (bundle_seq_policy_dirty[TABLE_INDEX])
   );
 
   // the policy the resolve stage holds is the one of the packet's own generation

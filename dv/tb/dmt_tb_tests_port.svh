@@ -527,25 +527,26 @@ task dmt_test::test_counters();
   end
   quiesce();
 
-  // Table counters around the result of a lone key, a fresh key per read. Reads one cycle
-  // before the result and in its cycle are checked, and the first read that includes the key
-  // is then searched for and printed.
+  // Table counters around the result of a lone key, a fresh key per read. The reads one cycle
+  // before the first that must include the key and in that cycle are checked, and the first
+  // read that includes the key is then searched for and printed.
   if (name == "counter_cycle") begin
+    localparam int FIRST_READ = 2;
     string names[3] = '{"LOOKUP_COUNT", "HIT_COUNT", "MISS_COUNT"};
     int checked = 0;
     for (int t = 0; t < int'(TABLE_COUNT); t++)
       for (int counter = 0; counter < 3; counter++) begin
         int excluded = -int'(LATENCY) - 1;
-        int included = 3;
-        int queued[$] = '{-1, 0, 2};
+        int included = FIRST_READ + 3;
+        int queued[$] = '{FIRST_READ - 1, FIRST_READ, FIRST_READ + 2};
         bit failed = 1'b0;
-        while (!failed && (queued.size() > 0 || (included <= 2 && included - excluded > 1))) begin
+        while (!failed && (queued.size() > 0 || (included <= FIRST_READ + 2 && included - excluded > 1))) begin
           dmt_axil_request request = new();
           dmt_result predicted;
           hv_t hv;
           bit found = 1'b0;
           int offset = queued.size() > 0 ? queued.pop_front() : (excluded + included) / 2;
-          bit check = offset inside {-1, 0};
+          bit check = offset inside {FIRST_READ - 1, FIRST_READ};
           longint key_cycle;
           longint limit;
           int unsigned count_before;
@@ -605,7 +606,7 @@ task dmt_test::test_counters();
           end else if (offset > excluded) excluded = offset;
           if (check) begin
             checked++;
-            if ((request.read_data == count_before + 1) != (offset >= 0))
+            if ((request.read_data == count_before + 1) != (offset >= FIRST_READ))
               dmt_report::error($sformatf(
                                 "%s(%0d) read %0d in cycle %0d, %0d cycle(s) from the result of the key of cycle %0d, expected %0d",
                                 names[counter],
@@ -614,16 +615,16 @@ task dmt_test::test_counters();
                                 request.address_cycle,
                                 offset,
                                 key_cycle,
-                                offset >= 0 ? count_before + 1 : count_before
+                                offset >= FIRST_READ ? count_before + 1 : count_before
                                 ));
           end
         end
-        if (!failed && included <= 2)
+        if (!failed && included <= FIRST_READ + 2)
           $display("MEASURE counters %s(%0d) first_read_including_at_result_plus=%0d", names[counter],
                    t, included);
         else if (!failed)
-          $display("MEASURE counters %s(%0d) not included by a read at the result plus 2",
-                   names[counter], t);
+          $display("MEASURE counters %s(%0d) not included by a read at the result plus %0d",
+                   names[counter], t, FIRST_READ + 2);
       end
     $display("MEASURE counters table_counter_checks=%0d", checked);
     if (checked != 36) dmt_report::error($sformatf("%0d of 36 table counter reads checked", checked));

@@ -92,6 +92,8 @@ module tb_sequencer;
   logic overrun_expected;
   logic result_event_expected;
   disposition_e result_event_disposition;
+  logic [TABLE_COUNT-1:0] result_event_executed;
+  logic [TABLE_COUNT-1:0] result_event_hit;
   int unsigned error_count;
   string test_name;
   int unsigned seed;
@@ -418,16 +420,6 @@ module tb_sequencer;
         response_rule[t][slot] = answer;
       end
 
-      // lookup and hit events one cycle after the answer
-      slot     = ring(cycle - 1, RESPONSE_SLOTS);
-      expected = response_cycle[t][slot] == cycle - 1;
-      if (seq_csr_lookup[t] !== expected) begin
-        fail($sformatf("table %0d lookup event %b, expected %b", t, seq_csr_lookup[t], expected));
-      end
-      expected = expected && response_rule[t][slot].hit;
-      if (seq_csr_hit[t] !== expected) begin
-        fail($sformatf("table %0d hit event %b, expected %b", t, seq_csr_hit[t], expected));
-      end
     end
 
     // result
@@ -482,8 +474,14 @@ module tb_sequencer;
         seq_csr_punt !== (result_event_expected && result_event_disposition == DISP_PUNT)) begin
       fail($sformatf("result events %b%b%b", seq_csr_result, seq_csr_drop, seq_csr_punt));
     end
+    if (seq_csr_lookup !== (result_event_expected ? result_event_executed : '0) ||
+        seq_csr_hit !== (result_event_expected ? result_event_executed & result_event_hit : '0)) begin
+      fail($sformatf("table events %b %b", seq_csr_lookup, seq_csr_hit));
+    end
     result_event_expected = rst_n && expected;
     result_event_disposition = state.disposition;
+    result_event_executed = state.executed;
+    result_event_hit = state.hit;
 
     // engine answers for the next cycle, garbage when none is due
     for (int t = 0; t < TABLE_COUNT; t++) begin

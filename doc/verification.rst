@@ -304,7 +304,8 @@ in the route rows of ``dv/tests.list``, in ``top_route_exhaust`` (seed 43).
 On the add that runs out of nodes in the fourth bundle, the placement that
 gives the array the lower block predicts NO_RESOURCES and the other OK. The
 design completed NO_RESOURCES, so the row went on with the first placement
-alone.
+alone. ``top_trie_history`` of ``dv/tests_long.list`` was run once with the
+placing model and passed, with no such difference.
 
 Open points of the specification
 --------------------------------

@@ -42,6 +42,13 @@ ifeq ($(DMT_UNIT),dmt_upd_command)
 export CORE_UTILIZATION = 20
 endif
 
+# dmt_reset_sync: its two registers give a core too narrow for the power straps (PDN-0185)
+ifeq ($(DMT_UNIT),dmt_reset_sync)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 2 2 28 28
+endif
+
 # timing repair
 export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 5

@@ -8,13 +8,11 @@ PNR_SDC = syn/pnr/constraint.sdc
 PNR_UNIT_TABLE = syn/pnr/units.txt
 PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_bundle_ctrl \
 	dmt_key_builder dmt_key_builder_t1 dmt_key_builder_t2 dmt_key_builder_t3 dmt_key_builder_t4 \
-	dmt_sequencer \
+	dmt_sequencer dmt_reset_sync \
 	dmt_em_engine dmt_em_engine_t2 dmt_em_engine_t4 \
-	dmt_acl_memory dmt_acl_priority dmt_acl_stash \
-	$(foreach level,0 1 2 3 4 5 6 7,dmt_lpm_level_$(level)) \
-	dmt_upd_command dmt_upd_router dmt_em_update dmt_acl_update \
-	dmt_lpm_walk dmt_lpm_copy dmt_lpm_plan dmt_lpm_space dmt_lpm_space_level0 dmt_lpm_space_result \
-	dmt_buddy_alloc dmt_buddy_alloc_level0 dmt_buddy_alloc_result
+	dmt_acl_control dmt_acl_memory dmt_acl_priority dmt_acl_stash \
+	dmt_lpm_root_table dmt_lpm_result_table $(foreach level,0 1 2 3 4 5 6 7,dmt_lpm_level_$(level)) \
+	dmt_upd_status dmt_upd_command dmt_em_maint dmt_acl_update dmt_lpm_update
 PNR_JOBS ?= $(JOBS)
 # RTL revision to lay out, as a git revision; empty takes the working tree
 PNR_RTL_REV ?=

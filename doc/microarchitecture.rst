@@ -682,11 +682,9 @@ Paths across units
 
 Every layout unit has a maximum input delay of 400 ps and a maximum output
 delay of 400 ps on each port. A path that leaves a register of one unit,
-passes an input and an output of a second unit with no register between them
-and ends at a register of a third is met only if the three shares add up to
-the period of 1,667 ps. The units are those of ``PNR_UNITS``, with
-``dmt_em_maint`` (the exact-match update unit and the update router) as one
-unit and ``dmt_lpm_update`` laid out whole with its sub-units.
+passes an input and an output of another unit with no register between them
+and ends at a register of a third is met only if its shares add up to the
+period of 1,667 ps. The units are those of the section on layout units.
 
 The table lists every path from an input to an output of a unit that has no
 register on it in the present RTL. The list was found by tracing the input
@@ -700,93 +698,112 @@ from its endpoint report, which times with an ideal clock and before repair.
 The upstream share is the arrival at the output of the source unit. The
 feed-through share is the time from the input of the unit to its output. The
 downstream share is the time from the input of the destination unit to its
-register, setup included. Wires between units and the glue of
-``dmt_update_engine`` and ``dmt_top`` are not counted. A share is marked "not
-isolated" where another input or register is later at every register the
-path reaches, so that the report does not give it. A share marked "at most"
-is the latest path of the output, which comes from another input.
+register, setup included. Wires between units are not counted. A share is
+marked "not isolated" where another input or register is later at every
+register the path reaches, so that the report does not give it. A share
+marked "at most" is the latest path to that output or register, which comes
+from another input.
 
-====================================  ===========================  ===========================  ==========================  ========
-unit, output and inputs               upstream ps                  feed-through ps              downstream ps               sum ps
-====================================  ===========================  ===========================  ==========================  ========
-``dmt_acl_update``,                   98 (ACL memory ready         703 (from the ready)         911 (bundle walk skid,      1,712
-``acl_upd_walk_ready`` from           register), 127 (bundle                                    ``dmt_bundle_ctrl``)
-``acl_upd_req_ready``,                walk valid)
-``upd_acl_walk_valid``,
-``upd_acl_walk_write``
-``dmt_em_maint``,                     106 (exact-match ready       at most 580                  911 (bundle walk skid)      at most
-``router_bundle_walk_ready`` from     register), 127 (bundle                                                                1,618
-``em_upd_req_ready``,                 walk valid)
-``bundle_upd_walk_valid``,
-``bundle_upd_walk_write``
-``dmt_lpm_level`` (levels 0 to 7),    93 (walk register of the     at most 378                  not isolated (request       not known
-``level_upd_req_ready`` from          level above), level 0 and                                 fields of ``dmt_lpm_cow``)
-``upstream_level_walk_c0``,           the clear from
-``engine_level_clear``                ``dmt_lpm_root_table``,
-                                      not a unit
-``dmt_bundle_ctrl``,                  100 (request register of     73                           not isolated                not known
-``bundle_upd_req_ready`` from         ``dmt_upd_command``)                                      (``dmt_upd_command``)
+====================================  =========================  ======================  =========================  ========
+unit, output and inputs               upstream ps                feed-through ps         downstream ps              sum ps
+====================================  =========================  ======================  =========================  ========
+``dmt_acl_update``,                   98 (ACL memory ready)      703, then at most 66    911 (bundle walk skid)     1,778
+``acl_upd_walk_ready`` from                                      in ``dmt_upd_status``
+``acl_upd_req_ready`` and the walk
+``dmt_em_maint``,                     106 (exact-match ready),   at most 380, then at    911 (bundle walk skid)     at most
+``router_bundle_walk_ready`` from     127 (bundle walk)          most 66 in                                         1,484
+``em_upd_req_ready`` and the walk                                ``dmt_upd_status``
+``dmt_upd_status``,                   477 (route walk ready)     at most 66              911 (bundle walk skid)     1,454
+``upd_bundle_walk_ready`` from the
+three walk readies and the walk
+``dmt_upd_status``, walk valid of     127 (bundle walk)          39                      not isolated               not known
+the ACL and route units from the
+walk kind and valid
+``dmt_upd_status``, occupancy and     123 (exact-match           22                      not isolated               not known
+stash counts to ``dmt_csr``           occupancy)                                         (``dmt_csr``)
+``dmt_acl_control``,                  106 (sequencer slot)       112                     248 (masked key)           466
+``lookup_memory_start_s0`` from
+``seq_acl_lookup_valid``
+``dmt_acl_control``,                  98 (clear ready of a       532                     at most 256 (ready         at most
+``init_memory_done_next`` from        memory)                                            register)                  886
+``memory_init_ready``
+``dmt_acl_control``,                  443 (owner write),         at most 132             256 (ready register)       at most
+``layout_memory_owner_write`` from    147 (memory index)                                                            831
+the owner write and its memory
+``dmt_acl_control``,                  98 (owner register)        561                     at most 405 (mask          at most
+``layout_memory_owner_mask`` from                                                        register)                  1,064
+the owner's mask index
+``dmt_acl_control``,                  98 (stash mask register)   553                     not isolated               not known
+``layout_stash_mask_value`` from                                                         (``dmt_acl_stash``)
+``upd_acl_stash_mask``
+``dmt_acl_control``,                  104 (flag owner parity)    44                      not isolated               not known
+``lookup_stash_committed_s2`` from                                                       (``dmt_acl_stash``)
+``bundle_acl_flag_parity``
+``dmt_lpm_level`` (levels 0 to 7),    93 (walk of the level      at most 378             not isolated               not known
+``level_upd_req_ready`` from the      above), level 0 not                                (``dmt_lpm_cow``)
+walk and ``engine_level_clear``       isolated
+``dmt_lpm_result_table``,             93 (walk of level 7)       91                      not isolated               not known
+``lpm_upd_result_req_ready`` from                                                        (``dmt_lpm_cow``)
+the walk and the init flag
+``dmt_lpm_root_table``,               106 (root index            238                     not isolated               not known
+``lpm_upd_root`` from                 register)                                          (route walk)
+``upd_lpm_root_index``
+``dmt_bundle_ctrl``,                  100 (request register)     73                      not isolated               not known
+``bundle_upd_req_ready`` from                                                            (``dmt_upd_command``)
 ``upd_bundle_req``
-``dmt_upd_command``, log index and    174 (log count register)     22                           not isolated (update        not known
-log full of the three update units                                                              units)
-from ``bundle_upd_log_count``
-``dmt_upd_command``,                  370 (exact-match update      209                          427 (log write record)      1,006
-``upd_bundle_log_append`` and         state)
-``upd_bundle_log_record`` from the
-log append and record of the three
+``dmt_upd_command``, log index and    174 (log count)            22                      not isolated               not known
+log full from
+``bundle_upd_log_count``
+``dmt_upd_command``, log append and   370 (exact-match update    209                     427 (log write record)     1,006
+record from those of the three        state)
 update units
-``dmt_upd_command``,                  366 (exact-match update      39                           not isolated (bundle        not known
-``upd_bundle_cancel`` and             state)                                                    controller)
-``upd_bundle_cancel_index`` from
-the cancels of the update units
-``dmt_upd_command``,                  not a unit (engine init      27                           113 (command receiver       not known
-``upd_cmdrx_ready`` from              flags in ``dmt_top``)                                     read pointer)
+``dmt_upd_command``, cancel and       366 (exact-match update    39                      not isolated               not known
+cancel index from those of the        state)
+update units
+``dmt_upd_command``,                  not isolated               27                      113 (read pointer)         not known
+``upd_cmdrx_ready`` from
 ``init_done``
-``dmt_cmd_rx``,                       400 (block input             352                          400 (block output)          1,152
-``s_axis_cmd_tready`` from            ``s_axis_cmd_tdata``), the
-``s_axis_cmd_tdata``,                 other two not isolated
-``cpltx_cmdrx_room``,
-``upd_cmdrx_idle``
-``dmt_cmd_rx``,                       400 (block input)            475                          65 (commit stage of the     940
-``cmdrx_bundle_commit_accept`` from                                                             bundle controller)
-the command beat,
-``cpltx_cmdrx_room`` and
-``upd_cmdrx_idle``
-``dmt_lpm_update``,                   98 (flip and discard         447                          not isolated                not known
-``lpm_upd_releasing`` from            registers)                                                (``dmt_upd_command``)
-``bundle_lpm_flip``,
-``bundle_lpm_discard``
-``dmt_lpm_update``,                   98 (flip and discard         23                           root table of the route     not known
-``upd_lpm_root_flip`` and             registers)                                                engine, not a unit
-``upd_lpm_root_discard``
-``dmt_acl_memory``,                   lookup registers of the      29 (read)                    no reader                   none
-``memory_lookup_read_s2`` and         ACL engine
+``dmt_cmd_rx``,                       400 (block input           352                     400 (block output)         1,152
+``s_axis_cmd_tready`` from the        ``s_axis_cmd_tdata``),
+command beat, ``cpltx_cmdrx_room``    the others not isolated
+and ``upd_cmdrx_idle``
+``dmt_cmd_rx``,                       400 (block input)          475                     65 (commit stage)          940
+``cmdrx_bundle_commit_accept`` from
+the same inputs
+``dmt_lpm_update``,                   98 (flip and discard       447                     not isolated               not known
+``lpm_upd_releasing`` from the flip   registers)
+and discard
+``dmt_lpm_update``, root flip and     98 (flip and discard       23                      not isolated               not known
+root discard from the flip and        registers)                                         (``dmt_lpm_root_table``)
+discard
+``dmt_acl_memory``,                   ACL control and lookup     29 (read)               no reader                  none
+``memory_lookup_read_s2`` and         registers
 ``memory_lookup_way_hit_s4``
-``dmt_acl_stash``,                    lookup registers of the      not measured                 no reader                   none
-``stash_lookup_match_s2``             ACL engine
-====================================  ===========================  ===========================  ==========================  ========
+``dmt_acl_stash``,                    ACL control and lookup     646                     no reader                  none
+``stash_lookup_match_s2``             registers
+====================================  =========================  ======================  =========================  ========
 
 The figures come from ``make synth-unit`` on ``dmt_acl_update``,
-``dmt_acl_memory``, ``dmt_em_engine``, ``dmt_upd_router`` (the router
-alone), ``dmt_lpm_level`` with ``LEVEL=1 NODES=2048``, ``dmt_bundle_ctrl``,
-``dmt_upd_command``, ``dmt_em_update``, ``dmt_cmd_rx`` and ``dmt_lpm_update``.
-``dmt_em_maint`` itself has not been run. The outputs of the last two rows
-are read only by the bound checker of the ACL engine, so no register-to-register
-path of the block passes them. ``dmt_lpm_root_table`` and
-``dmt_lpm_result_table`` are not layout units. Laid out alone, the result
-table would add a path like that of a level, from the walk of level 7 to
-``lpm_upd_result_req_ready``.
+``dmt_acl_memory``, ``dmt_acl_control``, ``dmt_acl_stash``,
+``dmt_em_engine``, ``dmt_em_maint``, ``dmt_em_update``, ``dmt_upd_router``,
+``dmt_upd_status``, ``dmt_upd_command``, ``dmt_lpm_level`` with ``LEVEL=1
+NODES=2048``, ``dmt_lpm_root_table``, ``dmt_lpm_result_table``,
+``dmt_lpm_update``, ``dmt_bundle_ctrl``, ``dmt_cmd_rx``, ``dmt_sequencer``
+and ``dmt_csr``. The walk register of a level is timed on level 1 only. The
+outputs of the last two rows are read only by the bound checker of the ACL
+engine, so no register-to-register path of the block passes them.
 
 By these figures the ACL walk ready does not add up. Its feed-through share
-of 703 ps and the 911 ps that the bundle controller needs to load its walk
-skid register from the ready leave the period short by 45 ps before any wire,
-and the exact-match walk ready keeps no more than 49 ps for wires. The whole
-block still meets the clock in ``make synth``, which builds the logic across
-the unit borders. Either side can be shortened without a change at the
-block's ports. The bundle walk can load the wide data of its skid register on
-register state alone, as the route copy requests do, or the routers can take
-a walk write only into an empty request register, which slows a sweep into
-one ACL table. Neither has been made.
+of 703 ps, the OR of the three walk readies in ``dmt_upd_status`` and the
+911 ps that the bundle controller needs to load its walk skid register from
+the ready leave the period short by 111 ps before any wire. The exact-match
+walk ready keeps at least 183 ps for wires. The whole block still meets the
+clock in ``make synth``, which builds the logic across the unit borders.
+Either side can be shortened without a change at the block's ports. The
+bundle walk can load the wide data of its skid register on register state
+alone, as the route copy requests do, or the ACL router can take a walk write
+only into an empty request register, which slows a sweep into one ACL table.
+Neither has been made.
 
 Large flop groups
 -----------------

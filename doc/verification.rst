@@ -299,12 +299,14 @@ When one operation needs both an array block and a new reserve block of one
 size in one memory, the specification does not say which of the two takes
 the lower address. The model keeps one placement for each order and drops
 one as soon as a completion rules it out. Where the two predict different
-outcomes, either is accepted and the model prints a note. They differed once
-in the route rows of ``dv/tests.list``, in ``top_route_exhaust`` (seed 43).
-On the add that runs out of nodes in the fourth bundle, the placement that
-gives the array the lower block predicts NO_RESOURCES and the other OK. The
-design completed NO_RESOURCES, so the row went on with the first placement
-alone. ``top_trie_history`` of ``dv/tests_long.list`` was run once with the
+outcomes, either is accepted and the model prints a note. They differed in
+one run of ``top_route_exhaust`` (seed 43) on an earlier revision of the
+testbench, whose routes were not those of the present one. On the add that
+ran out of level 7 nodes in the fourth bundle, the placement that gives the
+array the lower block predicted NO_RESOURCES and the other OK. The design
+completed NO_RESOURCES, so the row went on with the first placement alone.
+In the last run of every route row of ``dv/tests.list`` the two did not
+differ. ``top_trie_history`` of ``dv/tests_long.list`` was run once with the
 placing model and passed, with no such difference.
 
 Open points of the specification

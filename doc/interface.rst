@@ -440,7 +440,8 @@ no reserve, because 512 roots and one copy of each fit its 1,024 nodes, so a
 bundle that changes each root once never runs out of level 0 nodes. An add
 never uses a reserve block. An add or a delete that creates the first array of
 a size must set that size's reserve block aside from the free blocks too, and
-otherwise fails with NO_RESOURCES. A delete places every array it changes in
+otherwise fails with NO_RESOURCES. The array's block is taken first and the
+reserve block after it, each by the buddy rule above. A delete places every array it changes in
 the smallest block that holds it. When that block, or the reserve block that
 its size would need, is not free, it places the array in the reserve block of
 the array's present size instead, and the sweep refills the reserve from the
@@ -449,9 +450,9 @@ lower half of the reserve block, and the sweep keeps the upper half as the
 reserve block of the smaller size or frees it. In a bundle whose only route
 operation is one ROUTE_DELETE of a present route, that delete therefore never
 fails with NO_RESOURCES, whatever the history. In a bundle of several route
-operations, whether an operation fails with NO_RESOURCES depends on where
-earlier blocks were placed, which this specification leaves open, and the
-failed bundle leaves nothing visible. The reserve takes at most 511 nodes of
+operations, whether an operation fails with NO_RESOURCES follows from where
+the earlier operations placed their blocks under these rules, and the failed
+bundle leaves nothing visible. The reserve takes at most 511 nodes of
 each level memory and 1,023 results, and these count against the sizes above.
 
 ``LPM_FREE_NODES(l)`` and ``LPM_FREE_RESULTS`` count the nodes and results in

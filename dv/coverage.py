@@ -9,7 +9,9 @@ of its statements, or else its own line, and a line is covered when every
 point that names it was reached. A branch is a branch point (if and else,
 then and else of ?:) or a line point that is not a plain block (a case item or
 an else-if). The bins named in the test plan must each be printed as
-"COVER <bin>" by a passing row.
+"COVER <bin>" by a passing row, or be counted in the coverage data of a
+passing row as bin <bin> of a covergroup named <group>_cover, for a plan bin
+<group>.<bin>.
 """
 
 import argparse
@@ -116,6 +118,22 @@ def read_points(path, root):
                    fields.get("o", ""), fields.get("page", ""), fields.get("S", ""))
             points[key] = points.get(key, 0) + int(match.group(2))
     return points
+
+
+def covergroup_bins(path):
+    """Covergroup bins that a data file counts, as group.bin, the group without _cover."""
+    counted = set()
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            match = re.match(r"^C '(.*)' (\d+)\s*$", text)
+            if not match or int(match.group(2)) == 0:
+                continue
+            fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01")
+                          if "\x02" in part)
+            group = fields.get("h", "").split(".", 1)[0]
+            if fields.get("t") == "covergroup" and group.endswith("_cover") and "bin" in fields:
+                counted.add(f"{group[:-len('_cover')]}.{fields['bin']}")
+    return counted
 
 
 def build(target, args):
@@ -263,14 +281,17 @@ def main():
         if kind == "branch" or comment != "block":
             branches[(path, line, comment, len(branches))] = count > 0
 
-    # bins printed by the rows that passed
+    # bins printed by the rows that passed, and plan bins their covergroups counted
     hits = {}
-    for name, _, _, log, _ in passed:
+    plan_names = {name for name, _ in plan}
+    for name, _, _, log, data in passed:
         with open(log, encoding="utf-8", errors="replace") as handle:
             for text in handle:
                 match = COVER_RE.match(text)
                 if match:
                     hits.setdefault(match.group(1), []).append(name)
+        for counted in covergroup_bins(data) & plan_names:
+            hits.setdefault(counted, []).append(name)
 
     # report
     line_hit = sum(lines.values())

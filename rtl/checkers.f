@@ -6,6 +6,7 @@ rtl/checkers/dmt_cmd_rx_checker.sv
 rtl/checkers/dmt_cpl_tx_checker.sv
 rtl/checkers/dmt_csr_checker.sv
 rtl/checkers/dmt_em_checker.sv
+rtl/checkers/dmt_em_update_checker.sv
 rtl/checkers/dmt_lpm_checker.sv
 rtl/checkers/dmt_lpm_space_checker.sv
 rtl/checkers/dmt_lpm_cow_checker.sv

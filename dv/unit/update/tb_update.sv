@@ -2376,6 +2376,160 @@ module tb;
     settle_and_check();
   endtask
 
+  // Chains built as in test_path, with 1 to EM_CUCKOO_PATH_MAX entries and a free bucket at
+  // the end, so that the add moves exactly the entries of its chain. The last chain ends in a
+  // bucket of pending adds instead: its adds find no path within the limit and take stash
+  // slots until the stash is full, and the next add fails with TABLE_FULL.
+  task automatic test_path_lengths();
+    int lengths[$] = '{1, 2, 3, 5, 11, EM_CUCKOO_PATH_MAX};
+    foreach (lengths[i]) path_chain(lengths[i], 1'b0);
+    path_chain(EM_CUCKOO_PATH_MAX, 1'b1);
+  endtask
+
+  function automatic bit bucket_holds(int b, int bucket, key_t key);
+    for (int w = 0; w < EM_WAYS; w++) begin
+      em_entry_t entry = mirror_get(0, b, bucket, w);
+      if (entry.flags != FLAGS_EMPTY && entry.key == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned stash_count();
+    int unsigned count = 0;
+    for (int i = 0; i < EM_STASH; i++) count += em_upd_stash[0][i].flags != FLAGS_EMPTY;
+    return count;
+  endfunction
+
+  task automatic path_chain(int length, bit end_full);
+    int chain[$];
+    int side;
+    bit taken[EM_BANKS][int];
+    key_t entries[$];
+    key_t blockers[$];
+    key_t key;
+    status_e status;
+    int unsigned stash_before;
+
+    // free buckets, distinct within each bank, and a side bucket in bank 1
+    for (int i = 0; i <= length + 1; i++) begin
+      int b = (i == length + 1) ? 1 : i % 2;
+      int bucket;
+      bit usable = 1'b0;
+      while (!usable) begin
+        bucket = $urandom_range((1 << EM_BUCKET_W[0]) - 1);
+        usable = !taken[b].exists(bucket) && bucket_empty(b, bucket);
+      end
+      taken[b][bucket] = 1'b1;
+      if (i <= length) chain.push_back(bucket);
+      else side = bucket;
+    end
+    for (int i = 0; i < length; i++) begin
+      if (i % 2 == 0) entries.push_back(key_in_buckets(chain[i], chain[i+1]));
+      else entries.push_back(key_in_buckets(chain[i+1], chain[i]));
+    end
+
+    // odd entries behind blockers, as in test_path
+    open_bundle();
+    for (int i = 1; i < length; i += 2) begin
+      repeat (EM_WAYS) begin
+        key = key_in_buckets(chain[i+1], $urandom_range((1 << EM_BUCKET_W[0]) - 1));
+        blockers.push_back(key);
+        em_add(0, key, random_action(0), status);
+      end
+    end
+    close_bundle(1);
+    settle_and_check();
+    open_bundle();
+    for (int i = 1; i < length; i += 2) em_add(0, entries[i], random_action(0), status);
+    close_bundle(1);
+    settle_and_check();
+    open_bundle();
+    foreach (blockers[i]) em_delete(0, blockers[i], status);
+    close_bundle(1);
+    settle_and_check();
+    open_bundle();
+    for (int i = 0; i < length; i += 2) em_add(0, entries[i], random_action(0), status);
+    close_bundle(1);
+    settle_and_check();
+    for (int i = 0; i < length; i++) begin
+      if (!bucket_holds(i % 2, chain[i], entries[i])) begin
+        $error("chain of %0d: entry %0d is not in its bucket", length, i);
+        errors++;
+      end
+    end
+
+    // pending adds around the chain, then the adds that must walk it
+    open_bundle();
+    for (int i = 0; i < length; i += 2) begin
+      repeat (EM_WAYS - 1) begin
+        int other;
+        do other = $urandom_range((1 << EM_BUCKET_W[0]) - 1); while (taken[1].exists(other));
+        em_add(0, key_in_buckets(chain[i], other), random_action(0), status);
+      end
+    end
+    for (int i = 1; i < length; i += 2) begin
+      repeat (EM_WAYS - 1) em_add(0, key_in_buckets(chain[0], chain[i]), random_action(0), status);
+    end
+    repeat (EM_WAYS) em_add(0, key_in_buckets(chain[0], side), random_action(0), status);
+    if (end_full) begin
+      repeat (EM_WAYS) begin
+        int other;
+        do other = $urandom_range((1 << EM_BUCKET_W[0]) - 1); while (taken[1].exists(other));
+        if (length % 2 == 0) key = key_in_buckets(chain[length], other);
+        else key = key_in_buckets(chain[0], chain[length]);
+        em_add(0, key, random_action(0), status);
+      end
+    end
+
+    if (!end_full) begin
+      stash_before = stash_count();
+      key = key_in_buckets(chain[0], side);
+      em_add(0, key, random_action(0), status);
+      if (status != STATUS_OK) begin
+        $error("add over a cuckoo path of %0d moves: %s", length, status.name());
+        errors++;
+      end
+      if (stash_count() != stash_before) begin
+        $error("an add with a cuckoo path of %0d moves took a stash slot", length);
+        errors++;
+      end
+      if (!bucket_holds(0, chain[0], key)) begin
+        $error("chain of %0d: the new key is not in the head bucket", length);
+        errors++;
+      end
+      for (int i = 0; i < length; i++) begin
+        if (!bucket_holds((i + 1) % 2, chain[i+1], entries[i])) begin
+          $error("chain of %0d: entry %0d did not move to its other bucket", length, i);
+          errors++;
+        end
+      end
+    end else begin
+      while (stash_count() < EM_STASH && model_state == MODEL_OPEN) begin
+        stash_before = stash_count();
+        key = key_in_buckets(chain[0], side);
+        em_add(0, key, random_action(0), status);
+        if (status != STATUS_OK || stash_count() != stash_before + 1) begin
+          $error("add past a path of %0d moves: %s, stash %0d after %0d", length, status.name(),
+                 stash_count(), stash_before);
+          errors++;
+        end
+        for (int i = 0; i < length; i++) begin
+          if (!bucket_holds(i % 2, chain[i], entries[i])) begin
+            $error("chain of %0d: entry %0d moved on an add that took the stash", length, i);
+            errors++;
+          end
+        end
+      end
+      em_add(0, key_in_buckets(chain[0], side), random_action(0), status);
+      if (status != STATUS_TABLE_FULL) begin
+        $error("add past a path of %0d moves with the stash full: %s", length, status.name());
+        errors++;
+      end
+    end
+    close_bundle(1);
+    settle_and_check();
+  endtask
+
   // random keys up to the admission limit: nothing may fail below 90% of the slots,
   // and the add at the limit fails
   task automatic test_fill(int t);
@@ -3165,6 +3319,7 @@ module tb;
         case (test_name)
           "upd_protocol": test_protocol();
           "upd_stash": test_stash();
+          "upd_path": test_path_lengths();
           "upd_fill": test_fill(0);
           "upd_fill_t2": test_fill(1);
           "upd_fill_t4": test_fill(2);

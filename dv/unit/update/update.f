@@ -37,6 +37,7 @@ rtl/dmt_upd_command.sv
 rtl/dmt_upd_status.sv
 rtl/dmt_update_engine.sv
 rtl/checkers/dmt_em_checker.sv
+rtl/checkers/dmt_em_update_checker.sv
 rtl/checkers/dmt_acl_checker.sv
 rtl/checkers/dmt_acl_update_checker.sv
 rtl/checkers/dmt_lpm_checker.sv

@@ -9,7 +9,9 @@ runs through dv/run_tests.py.  Only a failure that the test itself reports (its 
 line, its watchdog, an assertion or $error) kills the mutant.  A copy that does
 not build, a test that runs out of wall-clock time or ends with no result, a
 survivor and a row whose line is gone all fail the run.  A row whose state is
-"waived: REASON" is not run; at most two rows may be waived.
+"waived: REASON" is not run; at most two rows may be waived.  A row whose state
+is "open: REASON" is a survivor that is neither killed nor proved equivalent,
+and fails the run.
 """
 
 import argparse
@@ -160,6 +162,12 @@ def main():
         print(f"ERROR      {len(waived)} rows are waived, at most {MAX_WAIVED} may be")
         problems += 1
 
+    # a survivor that is neither killed nor proved equivalent fails the run
+    still_open = [row for row in rows if row["state"].startswith("open")]
+    for row in still_open:
+        print(f"OPEN       {row['id']} {row['state'].partition(':')[2].strip()}")
+        problems += 1
+
     if args.ids:
         selected = [row for row in rows if row["id"] in args.ids]
     else:
@@ -196,7 +204,7 @@ def main():
 
     if not selected:
         print(f"mutants: no rows in state {args.state}" if not args.ids else "mutants: no such rows")
-        print(f"mutants: 0 run, 0 killed, {len(waived)} waived")
+        print(f"mutants: 0 run, 0 killed, {len(waived)} waived, {len(still_open)} open")
         return 1 if problems or args.ids else 0
 
     tests = sorted({row["test"] for row in ready})
@@ -229,7 +237,7 @@ def main():
 
     summary = ", ".join(f"{counts.get(name, 0)} {name}" for name in
                         ("killed", "survived", "no build", "timeout", "no result", "line gone"))
-    print(f"mutants: {len(runnable)} run, {summary}, {len(waived)} waived")
+    print(f"mutants: {len(runnable)} run, {summary}, {len(waived)} waived, {len(still_open)} open")
     return 1 if problems else 0
 
 

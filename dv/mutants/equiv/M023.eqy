@@ -7,15 +7,27 @@
 # The captured free way, the chosen way and target_way_q differ and are left
 # unmatched. The partitions that hold those registers take the state machine and
 # the free-way classes from the gold design, which the same run proves equal.
+# The proof runs at 2 memories, 2 masks, 2 stash slots and 64-bit keys, which
+# shrink.py writes into a copy of the package. The mutated default is a way
+# index, so it depends on ACL_WAYS alone, which keeps its full value as does the
+# bucket width. Memories, masks and stash slots are lanes of the same logic, and
+# the key is data that the way index never reaches. At full size the partition
+# step of eqy did not end within 1,800 s.
+# The router now registers one way enable per table. With the walk inputs free,
+# this context can load a walk write together with a read of the update unit,
+# which the block never does, and partition write_way_enable is not proved
+# equal, so the proof does not pass as it stands.
 [gold]
-read_slang rtl/dmt_pkg.sv rtl/dmt_hash.sv rtl/dmt_em_match.sv rtl/dmt_acl_slot_check.sv rtl/dmt_acl_router.sv rtl/dmt_acl_update.sv dv/mutants/equiv/M023_context.sv --top m023_context
+!python3 dv/mutants/equiv/shrink.py gold_package ACL_MASKS=2 ACL_MASK_INDEX_W=1 ACL_MEMORIES=2 ACL_MEMORY_INDEX_W=1 ACL_STASH=2 ACL_KEY_W=64
+read_slang gold_package/dmt_pkg.sv rtl/dmt_hash.sv rtl/dmt_em_match.sv rtl/dmt_acl_slot_check.sv rtl/dmt_acl_router.sv rtl/dmt_acl_update.sv dv/mutants/equiv/M023_context.sv --top m023_context
 prep -top m023_context
 flatten
 opt -purge
 
 [gate]
 !python3 dv/mutants/equiv/plant.py M023 gate
-read_slang rtl/dmt_pkg.sv rtl/dmt_hash.sv rtl/dmt_em_match.sv gate/dmt_acl_slot_check.sv rtl/dmt_acl_router.sv rtl/dmt_acl_update.sv dv/mutants/equiv/M023_context.sv --top m023_context
+!python3 dv/mutants/equiv/shrink.py gate ACL_MASKS=2 ACL_MASK_INDEX_W=1 ACL_MEMORIES=2 ACL_MEMORY_INDEX_W=1 ACL_STASH=2 ACL_KEY_W=64
+read_slang gate/dmt_pkg.sv rtl/dmt_hash.sv rtl/dmt_em_match.sv gate/dmt_acl_slot_check.sv rtl/dmt_acl_router.sv rtl/dmt_acl_update.sv dv/mutants/equiv/M023_context.sv --top m023_context
 prep -top m023_context
 flatten
 opt -purge
@@ -29,8 +41,10 @@ gold-nomatch u_update.target_way_q
 gate-nomatch u_update.target_way_q
 gold-nomatch u_update.u_router.aclupd_router_req_way_enable
 gate-nomatch u_update.u_router.aclupd_router_req_way_enable
-gold-nomatch u_update.u_router.upd_acl_req_way_enable
-gate-nomatch u_update.u_router.upd_acl_req_way_enable
+gold-nomatch u_update.u_router.next_way_enable
+gate-nomatch u_update.u_router.next_way_enable
+gold-nomatch u_update.u_router.request_way_enable_q
+gate-nomatch u_update.u_router.request_way_enable_q
 
 [collect m023_context]
 join write_way_enable

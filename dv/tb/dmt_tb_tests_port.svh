@@ -534,6 +534,14 @@ task dmt_test::test_counters();
     localparam int FIRST_READ = 2;
     string names[3] = '{"LOOKUP_COUNT", "HIT_COUNT", "MISS_COUNT"};
     int checked = 0;
+
+    // every miss policy goto the next table, so that a key reaches a table by missing before it
+    void'(send(make_control(OP_BUNDLE_OPEN)));
+    for (int t = 0; t < int'(TABLE_COUNT); t++)
+      void'(send(make_policy(t, 1, t == 5 ? 7 : t + 1, action_ptr_t'(20'h10 + t))));
+    void'(send(make_control(OP_BUNDLE_COMMIT)));
+    wait_commands();
+    quiesce();
     for (int t = 0; t < int'(TABLE_COUNT); t++)
       for (int counter = 0; counter < 3; counter++) begin
         int excluded = -int'(LATENCY) - 1;
@@ -551,7 +559,7 @@ task dmt_test::test_counters();
           longint limit;
           int unsigned count_before;
           int unsigned count_after;
-          for (int tries = 0; tries < 4000 && !found; tries++) begin
+          for (int tries = 0; tries < 20000 && !found; tries++) begin
             hv = parser.make_hv();
             predicted = model.predict(hv, '0, model.epoch);
             found = predicted.executed[t] && (counter == 0 || predicted.hit[t] == (counter == 1));

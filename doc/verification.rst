@@ -33,7 +33,7 @@ registers               csr_s1, csr_x, regs_header                      register
                                                                         C register header
 exact-match engine      em_engine_s1, em_engine_s2, em_engine_x         lookups of both banks and the stash
 update engine           upd_protocol, upd_protocol_s2, upd_protocol_x,  statuses, table contents and lookups of a
-                        upd_stash, upd_random, upd_random_x,            model of every table
+                        upd_stash, upd_path, upd_random, upd_random_x,  model of every table
                         upd_fill, upd_fill_t4, upd_acl, upd_acl_s2,
                         upd_acl_random, upd_acl_random_s2,
                         upd_acl_random_x, upd_route, upd_route_s2,
@@ -119,6 +119,9 @@ delete and re-add of one key in a bundle           top_delete_readd, top_route_m
 add then delete of one key in a bundle             top_delete_readd                          ``bundle_edit.add_then_delete``
 insert whose kick chain overflows the stash        top_stash_overflow                        ``stash.exact_full``,
                                                                                              ``exact_add.full_below_limit``
+insert over a cuckoo path of 1 to 16 moves         upd_path                                  ``cuckoo_path.moves_*``,
+                                                                                             ``cuckoo_path.longest``
+insert that finds no path of at most 16 moves      upd_path                                  ``cuckoo_path.overflow_*``
 ACL add with its buckets and the stash full        top_acl_stash_full                        ``stash.acl_full``
 third copy of a route array with two blocks free   top_route_pressure_edge                   ``status.no_resources``
 delete on the reserve block, and one past it       top_route_pressure_edge
@@ -328,10 +331,10 @@ Coverage
 --------
 
 ``make coverage`` builds each testbench once with Verilator line and branch
-coverage, runs the top-level rows and ``regs_header``, and merges the data of
-the rows that pass. Both the line and the branch figure of ``rtl/`` must be at
-least 90%. A line is covered when every line point on it was reached. A
-branch is one arm of an ``if``, of ``?:``, a case item or an ``else if``. The
+coverage, runs the top-level rows, ``regs_header`` and ``upd_path``, and
+merges the data of the rows that pass. Both the line and the branch figure
+of ``rtl/`` must be at least 90%. A line is covered when every line point on
+it was reached. A branch is one arm of an ``if``, of ``?:``, a case item or an ``else if``. The
 Makefile names the rows that are left out and why. Exclusions stand in
 ``dv/coverage_waivers.txt``, each with its reason, and a waiver that matches
 no point fails the step.
@@ -349,9 +352,29 @@ table. The ACL winner bins tell what set the winner apart from the best other
 matching rule. Occupancy levels are the values read from ``OCCUPANCY`` of an
 exact-match table: empty, below half of its bank slots, below its 90% fill
 figure, from the fill figure up to the admission limit, and at the limit.
-Stash bins are the values read from ``STASH_USED``. A cuckoo path is not visible at the ports, so the
-fill and the stash stand for it. Route lengths are those of the winning route
-of a lookup.
+Stash bins are the values read from ``STASH_USED``. Route lengths are those
+of the winning route of a lookup.
+
+A cuckoo path is not visible at the ports, so its bins are kept by a
+covergroup (``cuckoo_path_cover``) in the bound checker of the exact-match
+update unit, and ``dv/coverage.py`` reads them from the Verilator coverage
+data of each passing row. A plan bin ``cuckoo_path.B`` is hit when bin B of
+that covergroup is counted. The ``moves_*`` bins and ``longest`` count the
+entries moved by an insert that ends in a bucket, from 0 up to
+``EM_CUCKOO_PATH_MAX`` (16). An insert whose walk takes 16 entries onto its
+path without finding a free way counts as ``overflow_stash`` when it takes a
+stash slot and as ``overflow_full`` when it fails with TABLE_FULL.
+
+``upd_path`` builds chains of buckets from solved keys, as ``upd_stash``
+does for its path of 16 moves. Each chain holds one committed entry per
+bucket, whose other bucket is the next one, and every other way holds a
+pending add, so an insert into the first bucket can only walk the chain.
+Chains of 1, 2, 3, 5, 11 and 16 entries end in a free bucket, and the insert
+must move every entry of the chain one bucket on. The last chain of 16 ends
+in a full bucket, so its inserts take the stash until it is full, move
+nothing, and the next insert fails with TABLE_FULL. The longest path of the
+random fill in ``top_fill_t0`` falls in ``moves_8_15``, and none of its inserts
+overflows, which is why ``make coverage`` also runs ``upd_path``.
 
 ======================================  ==================================================
 bin                                     reached by
@@ -431,4 +454,28 @@ bin                                     reached by
 ``route_abort.after_changes``           top_route_mix, top_counters
 ``route_abort.behind_operation``        top_route_mix, top_counters
 ``exact_add.full_below_limit``          top_stash_overflow
+``cuckoo_path.moves_0``                 top_fill_t0
+``cuckoo_path.moves_1``                 top_fill_t0
+``cuckoo_path.moves_2``                 top_fill_t0
+``cuckoo_path.moves_3``                 top_fill_t0
+``cuckoo_path.moves_4_7``               top_fill_t0
+``cuckoo_path.moves_8_15``              top_fill_t0
+``cuckoo_path.longest``                 upd_path
+``cuckoo_path.overflow_stash``          upd_path
+``cuckoo_path.overflow_full``           upd_path
 ======================================  ==================================================
+
+Hand-placed faults
+------------------
+
+Apart from the drawn mutants, ``dv/mutants/faults.tsv`` holds faults placed
+by hand, each with the rows that must catch it. They are deliberate test
+bugs. ``make faults`` (outside CI, ``FAULTS=name`` for some of them) first
+runs the rows on an unchanged copy of the tree, where they must pass, then
+plants each fault in a copy of its own and runs its rows there. A fault is
+caught when at least one row fails by its own report (TEST FAILED, the
+watchdog, an assertion or ``$error``). A build error, a wall-clock time-out
+or a run without a result catches nothing. With ``FAULT_CHECKERS=off`` both
+copies are built without the bound checkers, so only the testbenches' own
+checks can catch the fault. The results of ``interlock_release`` are given
+under "Reserve release race".

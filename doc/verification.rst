@@ -208,19 +208,19 @@ have left and those that have entered. Reads accepted 0, 1 and 2 cycles
 after a dropped key and after a result check the boundary of the port
 counters.
 
-``top_counters_cycle`` runs the same traffic and then checks the boundary of
-the table counters with lone keys, one for every read. For each of the 18
-table counters it reads the counter in the cycle before a key's result and
-in the cycle of the result, and compares both reads with the model's count,
-which includes the key in the second read only. The key is chosen from the
-model's prediction so that it executes the table and, for ``HIT_COUNT`` or
-``MISS_COUNT``, hits or misses there. A design that counted the key one cycle
-early fails the first read, and one that counted it one cycle late fails the
-second. The row then searches for the first read that includes a key and
-prints it. On the present design (``make test``) that read comes 86, 74, 64,
-31, 18 and 6 cycles before the result for tables 0 to 5, the same for the three counters
-of a table, so the 18 reads before the result fail and the row is a known
-failure.
+``top_counters_cycle`` runs the same traffic, sets every miss policy to goto
+the next table, and then checks the boundary of the table counters with
+lone keys, one for every read. For each of the 18 table counters it reads
+the counter one and two cycles after a key's result, and compares both reads
+with the model's count, which includes the key in the second read only. The
+key is chosen from the model's prediction so that it executes the table
+and, for ``HIT_COUNT`` or ``MISS_COUNT``, hits or misses there. A design that
+counted the key one cycle early fails the first read, and one that counted
+it one cycle late fails the second. The row then searches for the first read
+that includes a key and prints it. On the present design (``make test``)
+that read comes two cycles after the result for every table counter. An
+earlier revision counted a packet as it executed each table, 86, 74, 64, 31,
+18 and 6 cycles before its result for tables 0 to 5, and failed the row.
 
 Reserve release race
 --------------------

@@ -200,9 +200,7 @@ second cycle free, and a later request to the same memory never overtakes it.
 
 The ACL memories of one table share the entry and way enable of a held
 write, so a second write to that table waits until the first has been taken,
-and a walk write to the stash waits for a held memory write. A walk write of
-an ACL table is taken only into an empty memory register while no write of
-that table is held, so the walk ready does not depend on the engine's ready. A stash write is
+and a walk write to the stash waits for a held memory write. A stash write is
 stored one cycle after its handover. The read data of the operation's ACL
 table is registered in the router before it is compared, which adds one cycle
 to every read of an ACL operation. Inside an ACL engine the stash compares
@@ -709,10 +707,9 @@ from another input.
 ====================================  =========================  ======================  =========================  ========
 unit, output and inputs               upstream ps                feed-through ps         downstream ps              sum ps
 ====================================  =========================  ======================  =========================  ========
-``dmt_acl_update``,                   96 (bundle walk write),    518, then at most 66    911 (bundle walk skid)     1,591,
-``acl_upd_walk_ready`` from the       127 and 39 in                                                                 at most
-walk                                  ``dmt_upd_status`` (walk                                                      1,661 from
-                                      valid)                                                                        the valid
+``dmt_acl_update``,                   98 (ACL memory ready)      703, then at most 66    911 (bundle walk skid)     1,778
+``acl_upd_walk_ready`` from                                      in ``dmt_upd_status``
+``acl_upd_req_ready`` and the walk
 ``dmt_em_maint``,                     106 (exact-match ready),   at most 380, then at    911 (bundle walk skid)     at most
 ``router_bundle_walk_ready`` from     127 (bundle walk)          most 66 in                                         1,484
 ``em_upd_req_ready`` and the walk                                ``dmt_upd_status``
@@ -796,16 +793,17 @@ and ``dmt_csr``. The walk register of a level is timed on level 1 only. The
 outputs of the last two rows are read only by the bound checker of the ACL
 engine, so no register-to-register path of the block passes them.
 
-The walk ready is the tightest of these paths, because the bundle controller
-needs 911 ps to load its walk skid register from the ready. The ACL walk
-ready had the engine's ready in it and came to 1,778 ps with a feed-through
-share of 703 ps. Its walk writes now wait for an empty register, which
-removes that input, and the path from the walk valid keeps at least 6 ps for
-wires. It lengthens the next open after an ACL-only commit of 1,024
-operations from 1,138 to 1,472 cycles (``make test``, top_reopen_acl, bound
-2,304). The exact-match walk ready keeps at least 183 ps. A shorter walk ready
-path needs the bundle walk to load the wide data of its skid register on
-register state alone, as the route copy requests do, which has not been made.
+By these figures the ACL walk ready does not add up. Its feed-through share
+of 703 ps, the OR of the three walk readies in ``dmt_upd_status`` and the
+911 ps that the bundle controller needs to load its walk skid register from
+the ready leave the period short by 111 ps before any wire. The exact-match
+walk ready keeps at least 183 ps for wires. The whole block still meets the
+clock in ``make synth``, which builds the logic across the unit borders.
+Either side can be shortened without a change at the block's ports. The
+bundle walk can load the wide data of its skid register on register state
+alone, as the route copy requests do, or the ACL router can take a walk write
+only into an empty request register, which slows a sweep into one ACL table.
+Neither has been made.
 
 Large flop groups
 -----------------

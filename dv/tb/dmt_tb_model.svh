@@ -152,10 +152,6 @@ endclass
 // the block rules of the specification. Nodes are named root_level_prefix, arrays n<node> for
 // a root node, c<node> for the child array of a node and r<node> for its result array.
 class dmt_route_space;
-  // When one operation takes an array block and sets a new reserve block aside in one memory,
-  // the specification does not say which of the two comes first. Each way is kept as a
-  // placement of its own until the outcomes tell them apart.
-  bit reserve_first;
   int failed_memory;
 
   dmt_buddy_space memory[9];
@@ -169,14 +165,13 @@ class dmt_route_space;
   bit reserve_used[9][int];
   int retired_at[9][int];
 
-  function new(bit reserve_first);
-    this.reserve_first = reserve_first;
+  function new();
     for (int m = 0; m < 9; m++)
       memory[m] = new(m == 8 ? LPM_RESULTS : (m == 0 ? LPM_LEVEL0_NODES : LPM_LEVEL_NODES));
   endfunction
 
   function dmt_route_space copy();
-    dmt_route_space other = new(reserve_first);
+    dmt_route_space other = new();
     for (int m = 0; m < 9; m++) begin
       other.memory[m] = memory[m].copy();
       other.reserve_at[m] = reserve_at[m];
@@ -269,8 +264,8 @@ class dmt_route_space;
       bit held = block_address.exists(id);
       int order = order_of(sizes[i]);
       bit need_reserve = m > 0 && !reserve_at[m].exists(order);
-      int first;
-      int second;
+      int array_block;
+      int reserve_block;
       placed.push_back(-1);
       reserved.push_back(-1);
       fallback.push_back(1'b0);
@@ -279,22 +274,24 @@ class dmt_route_space;
         placed[i] = block_address[id];
         continue;
       end
-      first  = memory[m].take(order);
-      second = need_reserve && first >= 0 ? memory[m].take(order) : 0;
-      if (first >= 0 && second >= 0) begin
+
+      // the array's block first, then a new reserve block of its size
+      array_block   = memory[m].take(order);
+      reserve_block = need_reserve && array_block >= 0 ? memory[m].take(order) : -1;
+      if (array_block >= 0 && (!need_reserve || reserve_block >= 0)) begin
         taken_memory.push_back(m);
-        taken_address.push_back(first);
+        taken_address.push_back(array_block);
         taken_order.push_back(order);
         if (need_reserve) begin
           taken_memory.push_back(m);
-          taken_address.push_back(second);
+          taken_address.push_back(reserve_block);
           taken_order.push_back(order);
         end
-        placed[i]   = need_reserve && reserve_first ? second : first;
-        reserved[i] = !need_reserve ? -1 : (reserve_first ? first : second);
+        placed[i]   = array_block;
+        reserved[i] = reserve_block;
         continue;
       end
-      if (first >= 0) memory[m].give(first, order);
+      if (array_block >= 0) memory[m].give(array_block, order);
 
       // a delete falls back on the reserve block of the array's present size
       if (is_add || m == 0 || !held) begin
@@ -450,10 +447,10 @@ class dmt_model;
   int bundle_route_ops;
   int bundle_fail_ops;
 
-  // route memories, one placement for each way the specification leaves open, and their copies
-  // from before the bundle's first route operation
-  dmt_route_space route_live[$];
-  dmt_route_space route_saved[$];
+  // Route memories, and their copy from before the bundle's first route operation. The
+  // placement is kept as a one-entry array because the pressure rows read route_live[0].
+  dmt_route_space route_live[1];
+  dmt_route_space route_saved;
   bit route_touched;
 
   // commit points: epoch e is seen by keys presented at or after epoch_start[e]
@@ -552,13 +549,9 @@ class dmt_model;
     state = BUNDLE_IDLE;
     clear_bundle();
     bundle_fail_ops = 0;
-    route_live.delete();
-    route_saved.delete();
+    route_live[0] = new();
+    route_saved = null;
     route_touched = 1'b0;
-    for (int way = 0; way < 2; way++) begin
-      dmt_route_space space = new(way);
-      route_live.push_back(space);
-    end
     overrun_count = 0;
     commit_count = 0;
     abort_count = 0;
@@ -693,51 +686,23 @@ class dmt_model;
 
   function void route_close(bit committed);
     if (!route_touched) return;
-    if (committed) foreach (route_live[i]) route_live[i].sweep();
-    else route_live = route_saved;
+    if (committed) route_live[0].sweep();
+    else route_live[0] = route_saved;
     route_touched = 1'b0;
   endfunction
 
-  // 1: the route operation fits, 0: it fails with NO_RESOURCES, -1: the placements differ
-  function int route_fits(dmt_rule rule, bit is_add);
-    int fits = -2;
-    foreach (route_live[i]) begin
-      int one = int'(route_live[i].operate(rule, is_add, 1'b0));
-      if (fits == -2) fits = one;
-      else if (fits != one) fits = -1;
-    end
-    if (fits == -1)
-      foreach (route_live[i])
-        $display("NOTE route table: the placement that takes the %s block first %s %s of %s",
-                 route_live[i].reserve_first ? "reserve" : "array",
-                 route_live[i].operate(rule, is_add, 1'b0) ? "fits" : $sformatf(
-                 "finds no block in memory %0d for", route_live[i].failed_memory),
-                 is_add ? "an add" : "a delete", rule.id());
-    return fits;
+  // 1: the route operation fits, 0: it fails with NO_RESOURCES
+  function bit route_fits(dmt_rule rule, bit is_add);
+    return route_live[0].operate(rule, is_add, 1'b0);
   endfunction
 
-  // the outcome applied to every placement, and a placement that predicted another dropped
-  function void route_apply(dmt_rule rule, bit is_add, bit ok);
-    dmt_route_space live[$];
-    dmt_route_space saved[$];
+  // a route operation that completed OK
+  function void route_apply(dmt_rule rule, bit is_add);
     if (!route_touched) begin
-      route_saved.delete();
-      foreach (route_live[i]) route_saved.push_back(route_live[i].copy());
+      route_saved = route_live[0].copy();
       route_touched = 1'b1;
     end
-    foreach (route_live[i]) begin
-      if (route_live[i].operate(rule, is_add, 1'b1) == ok) begin
-        live.push_back(route_live[i]);
-        saved.push_back(route_saved[i]);
-      end else
-        $display("NOTE route table: the placement that takes the %s block first is dropped, %s",
-                 route_live[i].reserve_first ? "reserve" : "array",
-                 "as the outcome of a route operation rules it out");
-    end
-    if (live.size() > 0) begin
-      route_live  = live;
-      route_saved = saved;
-    end
+    void'(route_live[0].operate(rule, is_add, 1'b1));
   endfunction
 
   // free nodes of level m, or free results for m = 8, after the operations completed so far
@@ -1214,6 +1179,14 @@ class dmt_model;
       if (allowed[i] == observed) match = 1'b1;
     end
     expected = match ? observed : allowed[0];
+    if (!match && state == BUNDLE_OPEN && (op == OP_ROUTE_ADD || op == OP_ROUTE_DELETE) &&
+        (expected == STATUS_OK || expected == STATUS_NO_RESOURCES)) begin
+      dmt_rule rule = decode_rule(command);
+      bit fits = route_fits(rule, op == OP_ROUTE_ADD);
+      $display("NOTE route table: the model %s for %s of %s", fits ? "places every array" :
+               $sformatf("finds no block in memory %0d", route_live[0].failed_memory),
+               op == OP_ROUTE_ADD ? "the add" : "the delete", rule.id());
+    end
     if (op == OP_EM_ADD && expected == STATUS_TABLE_FULL && state == BUNDLE_OPEN && slots_used(
             t
         ) < admission_limit[t])
@@ -1309,7 +1282,7 @@ class dmt_model;
               bundle_change[t].rule[id] = null;
             end
             if (rule.kind == KIND_LPM) begin
-              route_apply(rule, is_add, 1'b1);
+              route_apply(rule, is_add);
               bundle_route_ops++;
             end
             bundle_ops++;
@@ -1325,9 +1298,6 @@ class dmt_model;
         end
       end
       default: begin
-        if (state == BUNDLE_OPEN && expected == STATUS_NO_RESOURCES &&
-            (op == OP_ROUTE_ADD || op == OP_ROUTE_DELETE))
-          route_apply(decode_rule(command), op == OP_ROUTE_ADD, 1'b0);
         if (state == BUNDLE_OPEN && expected != STATUS_BAD_STATE) fail_bundle();
         if (op == OP_ROUTE_ADD || op == OP_ROUTE_DELETE) bundle_route_ops++;
       end

@@ -641,7 +641,7 @@ class dmt_trie_tests;
     sizes[size] = sizes.exists(size) ? sizes[size] + 1 : 1;
   endfunction
 
-  // no bundle and no walk in STATUS, then every free count against the derived one
+  // no bundle and no walk in STATUS, then every free count against the derived one and the model
   task check_free(string what, output logic [15:0] free[9]);
     logic [31:0] data;
     logic [1:0] response;
@@ -674,6 +674,8 @@ class dmt_trie_tests;
                           expected[m],
                           model.store[3].count()
                           ));
+    if (model.route_free_mismatch(free) != "")
+      dmt_report::error($sformatf("%s: %s", what, model.route_free_mismatch(free)));
   endtask
 
   // arrays of one block size in one memory, from the committed routes

@@ -35,11 +35,16 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Dies sized for their port count
-# A unit whose port bits need more die edge than its cells at 40% give is set
-# to a lower utilization, and its pins take two layer pairs.
 # dmt_upd_command: 4,401 port bits stopped pin placement at 40% (PPL-0024)
 ifeq ($(DMT_UNIT),dmt_upd_command)
 export CORE_UTILIZATION = 20
+endif
+
+# dmt_em_maint: 36,893 port bits need a 1,771 um perimeter on one layer pair, its die at 40% has 749 um
+ifeq ($(DMT_UNIT),dmt_em_maint)
+export CORE_UTILIZATION = 25
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
 
 # dmt_reset_sync: its two registers give a core too narrow for the power straps (PDN-0185)

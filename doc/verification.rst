@@ -281,36 +281,34 @@ and a route operation rewrites every array on the path from the root to the
 route's node: the root, the child array that holds each node of the path,
 and the result array of the last node. An array that the bundle has
 already placed and that keeps its block size is edited in place, and any
-other is given a new block. A new block of a size that has no reserve block
-yet takes a second block of that size as its reserve. A delete that finds
-no block falls back on the reserve block of the array's present size,
-taking its lower half when the array has shrunk. Nothing is freed inside a
-bundle. The sweep after a commit keeps the blocks of the committed arrays
-and one reserve block of each size they use, refilled from the retired
-block where a delete took the reserve, and frees the rest. A rollback puts
-the placement back as it was at the OPEN.
+other is given a new block. When that block is of a size that has no
+reserve block yet in its memory, the array's block is taken first and a
+second block of that size after it as the reserve block, as the interface
+specification requires (section Route table). A delete that finds no block
+falls back on the reserve block of the array's present size, taking its
+lower half when the array has shrunk. Nothing is freed inside a bundle.
+The sweep after a commit keeps the blocks of the committed arrays and one
+reserve block of each size they use, refilled from the retired block where
+a delete took the reserve, and frees the rest. A rollback puts the
+placement back as it was at the OPEN.
 
 The model predicts OK or NO_RESOURCES for every route operation, and the
 completion must match. ``LPM_FREE_NODES`` and ``LPM_FREE_RESULTS`` are
 compared with the model whenever every register is checked at rest, in
 every ``top_route_pressure_*`` read at rest and inside a bundle, and in
 ``top_route_exhaust`` and ``top_route_reopen`` before each bundle and after
-a rollback. The ports show no block address, so placement is seen only
-through these outcomes and counts.
+a rollback, and in the ``top_trie_release_race*`` rows after each race. The
+ports show no block address, so placement is seen only through these
+outcomes and counts.
 
-When one operation needs both an array block and a new reserve block of one
-size in one memory, the specification does not say which of the two takes
-the lower address. The model keeps one placement for each order and drops
-one as soon as a completion rules it out. Where the two predict different
-outcomes, either is accepted and the model prints a note. They differed in
-one run of ``top_route_exhaust`` (seed 43) on an earlier revision of the
-testbench, whose routes were not those of the present one. On the add that
-ran out of level 7 nodes in the fourth bundle, the placement that gives the
-array the lower block predicted NO_RESOURCES and the other OK. The design
-completed NO_RESOURCES, so the row went on with the first placement alone.
-In the last run of every route row of ``dv/tests.list`` the two did not
-differ. ``top_trie_history`` of ``dv/tests_long.list`` was run once with the
-placing model and passed, with no such difference.
+Because the order of the two blocks is fixed, the model keeps one placement
+and a single expected status for each route operation. When a completion
+differs from it, the model also prints the memory in which it found no
+block, or that it placed every array. The ``top_route_*`` and ``top_trie_*``
+rows, ``top_commit_point_route_add``, ``top_failed_bundles``,
+``top_reset_walks`` and ``top_counters`` of ``dv/tests.list`` (``make
+test``), and ``top_trie_history`` (``make test
+TESTS_LIST=dv/tests_long.list``), were run once with this model and passed.
 
 Open points of the specification
 --------------------------------
@@ -323,9 +321,6 @@ them:
   the same for a committed ACL rule, whose slot the committed set still
   holds. For a rule added and deleted in one bundle the model stops
   predicting placement until the table is empty.
-* Which of two blocks of one size an operation gives the array and which it
-  sets aside as the reserve block, when it needs both in one memory (see
-  "Route table placement" above).
 
 Coverage
 --------

@@ -18,8 +18,11 @@ PNR_JOBS ?= $(JOBS)
 PNR_RTL_REV ?=
 # units laid out side by side, each with PNR_JOBS threads
 PNR_PARALLEL ?= 1
-# largest difference in ps between the measured WC insertion delay of a unit
-# and the latency of syn/pnr/units.txt
+# Largest difference in ps between the measured WC insertion delay of a unit
+# and its latency in syn/pnr/units.txt. One buffer level of the clock tree
+# takes 27 to 51 ps at WC (dmt_cpl_tx), while the insertion delay of that unit
+# moved by 3 ps when its assumed latency went from 150 to 70 ps, so 50 ps passes
+# a repeat run and fails a tree that gained or lost a level.
 PNR_LATENCY_MARGIN ?= 50
 PNR_EQ_BUDGET ?= 3600
 PNR_CELL_LIBS = $(SYNTH_CELL_LIBS)

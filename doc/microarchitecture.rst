@@ -801,9 +801,16 @@ walk ready keeps at least 183 ps for wires. The whole block still meets the
 clock in ``make synth``, which builds the logic across the unit borders.
 Either side can be shortened without a change at the block's ports. The
 bundle walk can load the wide data of its skid register on register state
-alone, as the route copy requests do, or the ACL router can take a walk write
-only into an empty request register, which slows a sweep into one ACL table.
-Neither has been made.
+alone, as the route copy requests do, which has not been made. The ACL router
+can take a walk write only into an empty memory register while no write of
+its table is held. That was tried: the feed-through share fell to 518 ps
+(``make synth-unit``), the path added up with 6 ps to spare, and the next
+open after an ACL-only commit of 1,024 operations grew from 1,138 to 1,472
+cycles (``make test``, top_reopen_acl, bound 2,304). But ``make synth`` then
+missed the clock by 41 ps on the occupancy counts of the ACL update unit, so
+the rule was taken back. The next run without it missed by 37 ps on the
+route allocators, whose RTL had not changed, so both misses lie within the
+spread of full-size synthesis from one revision to the next.
 
 Large flop groups
 -----------------

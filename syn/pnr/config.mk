@@ -40,9 +40,9 @@ ifeq ($(DMT_UNIT),dmt_upd_command)
 export CORE_UTILIZATION = 20
 endif
 
-# dmt_em_maint: 36,893 port bits need a 1,771 um perimeter on one layer pair, its die at 40% has 749 um
+# dmt_em_maint: 36,893 port bits need 1,019 um of perimeter on two layer pairs, the die at 25% has 944 um
 ifeq ($(DMT_UNIT),dmt_em_maint)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 20
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif

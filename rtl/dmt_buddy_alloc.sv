@@ -376,14 +376,16 @@ module dmt_buddy_alloc
   assign alloc_update_base = alloc_base_q;
   assign alloc_update_free_ready = init_done && alloc_state_q == ALLOC_IDLE && !free_ram_read;
 
-  // free count
+  // A free is counted from its first pipeline register, a cycle after the
+  // request. The request waits on the ready of every memory, which left no
+  // time for the add in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= LPM_FREE_COUNT_W'(LEAVES);
-    end else if (alloc_commit || update_alloc_free) begin
+    end else if (alloc_commit || free_valid_q[0]) begin
       free_count_q <= free_count_q -
           (alloc_commit ? LPM_FREE_COUNT_W'(1) << alloc_order_q : '0) +
-          (update_alloc_free ? LPM_FREE_COUNT_W'(1) << update_alloc_free_order : '0);
+          (free_valid_q[0] ? LPM_FREE_COUNT_W'(1) << free_order_q[0] : '0);
     end
   end
 

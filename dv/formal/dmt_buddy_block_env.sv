@@ -44,6 +44,7 @@ module dmt_buddy_block_env
   lpm_order_t                                     pending_order_q;
   logic       [           WAIT_W-1:0]             wait_q;
   logic       [FREE_WRITE_CYCLES-1:0]             freed_q;
+  lpm_order_t                                     counted_order_q;
   logic                                           free_recent;
   logic                                           alloc_running;
   logic                                           request_legal;
@@ -214,9 +215,15 @@ module dmt_buddy_block_env
 
   assign done_on_time = wait_q == WAIT_W'((alloc_update_ok ? GRANT_CYCLES : REFUSE_CYCLES) - 1);
 
-  // An allocation counts from its done pulse and a free from the next cycle.
+  // An allocation counts from its done pulse and a free from the second
+  // cycle after its request.
+  always_ff @(posedge clk) begin
+    counted_order_q <= update_alloc_free_order;
+  end
+
   assign count_ok = alloc_update_free_count ==
-      free_leaves - (grant ? LPM_FREE_COUNT_W'(1) << pending_order_q : '0);
+      free_leaves - (grant ? LPM_FREE_COUNT_W'(1) << pending_order_q : '0) -
+      (freed_q[0] ? LPM_FREE_COUNT_W'(1) << counted_order_q : '0);
 
 `ifdef FORMAL
   always_comb begin

@@ -46,6 +46,8 @@ module dmt_buddy_checker
   lpm_order_t                        pending_order_q;
   logic       [LPM_FREE_COUNT_W-1:0] count_q;
   logic       [LPM_FREE_COUNT_W-1:0] expected_count;
+  logic                              freed_q;
+  lpm_order_t                        freed_order_q;
   logic                              alloc_taken;
   logic                              own_block_set;
   logic       [          ORDERS-1:0] commit_orders;
@@ -87,12 +89,25 @@ module dmt_buddy_checker
       pending_order_q
   )) : '0);
 
+  // a free shows in the count two cycles after its request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_q <= 1'b0;
+    end else begin
+      freed_q <= update_alloc_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    freed_order_q <= update_alloc_free_order;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= LPM_FREE_COUNT_W'(LEAVES);
     end else begin
       count_q <= expected_count +
-          (update_alloc_free ? LPM_FREE_COUNT_W'(block_size(update_alloc_free_order)) : '0);
+          (freed_q ? LPM_FREE_COUNT_W'(block_size(freed_order_q)) : '0);
     end
   end
 

@@ -75,10 +75,11 @@ module dmt_lpm_checker
   endfunction
 
   // shadow of every allocator: free leaves, and leaves of the arrays the open
-  // bundle placed
+  // bundle placed. A free reaches the count a cycle after the shadow.
   logic                [LPM_RESULTS-1:0] shadow_free       [MEMORIES];
   logic                [LPM_RESULTS-1:0] shadow_private    [MEMORIES];
   int unsigned                           shadow_count      [MEMORIES];
+  int unsigned                           freed_size_q      [MEMORIES];
 
   logic                [   MEMORIES-1:0] allocate_event;
   logic                [   MEMORIES-1:0] keep_event;
@@ -137,6 +138,7 @@ module dmt_lpm_checker
         shadow_free[m]    <= '1;
         shadow_private[m] <= '0;
         shadow_count[m]   <= memory_leaves(m);
+        freed_size_q[m]   <= 0;
       end
     end else begin
       for (int m = 0; m < MEMORIES; m++) begin
@@ -162,6 +164,7 @@ module dmt_lpm_checker
           count = count + (1 << alloc_free_order[m]);
         end
         shadow_count[m] <= count;
+        freed_size_q[m] <= alloc_free[m] ? 1 << alloc_free_order[m] : 0;
       end
     end
   end
@@ -176,7 +179,7 @@ module dmt_lpm_checker
             !upd_lpm_result_req.write;
         write_address[m] = upd_lpm_result_req.address;
         response[m] = lpm_upd_result_rsp_valid;
-        count_match[m] = int'(lpm_upd_free_results) == shadow_count[m] -
+        count_match[m] = int'(lpm_upd_free_results) == shadow_count[m] - freed_size_q[m] -
             (allocate_event[m] ? 1 << alloc_order[m] : 0);
       end else begin
         write_event[m] = upd_lpm_node_req_valid[m] && lpm_upd_node_req_ready[m] &&
@@ -185,7 +188,7 @@ module dmt_lpm_checker
             !upd_lpm_node_req[m].write;
         write_address[m] = LPM_RESULT_ADDRESS_W'(upd_lpm_node_req[m].address);
         response[m] = lpm_upd_node_rsp_valid[m];
-        count_match[m] = int'(lpm_upd_free_nodes[m]) == shadow_count[m] -
+        count_match[m] = int'(lpm_upd_free_nodes[m]) == shadow_count[m] - freed_size_q[m] -
             (allocate_event[m] ? 1 << alloc_order[m] : 0);
       end
       write_private[m] = shadow_private[m][write_address[m]];

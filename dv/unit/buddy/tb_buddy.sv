@@ -175,6 +175,8 @@ module tb_buddy #(
 
   // one cycle: inputs driven in the last one were taken at the edge in between
   task automatic tick();
+    int counted_late = 0;
+
     @(negedge clk);
     cycle++;
     if (!rst_n) return;
@@ -186,6 +188,7 @@ module tb_buddy #(
     if (update_alloc_free) begin
       update_alloc_free = 1'b0;
       model_release(int'(update_alloc_free_base), int'(update_alloc_free_order));
+      counted_late = 1 << update_alloc_free_order;
       frees++;
     end
 
@@ -250,8 +253,11 @@ module tb_buddy #(
       if (free_ready_low >= 2) fail("free ready low for two cycles with no allocation running");
     end else free_ready_low = 0;
 
-    if (alloc_update_free_count !== LPM_FREE_COUNT_W'(model_free))
-      fail($sformatf("free count %0d, the model has %0d", alloc_update_free_count, model_free));
+    // a free reaches the count a cycle after the model
+    if (alloc_update_free_count !== LPM_FREE_COUNT_W'(model_free - counted_late))
+      fail($sformatf(
+           "free count %0d, the model has %0d", alloc_update_free_count, model_free - counted_late
+           ));
   endtask
 
   // driver

@@ -230,7 +230,8 @@ the shadow.
                          maximal free block of the smallest such order
    a_top_after_all_freed with every leaf free, a request of ``ORDER_MAX`` succeeds
    a_free_count          the free count equals the free leaves of the shadow, less the
-                         granted block in the cycle of the done pulse
+                         granted block in the cycle of the done pulse and the freed
+                         block in the cycle after its free
    a_done_in_time        done follows a request within 6 cycles
    a_done_latency        done comes exactly 6 cycles after a request that is granted and
                          2 cycles after one that is refused
@@ -300,26 +301,26 @@ folder. Its proof's fault task must then fail.
 
 .. table:: Planted faults
 
-   ============================== ================= ==================================================== ============================ ====
-   fault                          file              edit                                                 caught by                    step
-   ============================== ================= ==================================================== ============================ ====
-   acl_owner_at_compare           dmt_acl_engine    the memories compare with the flag owner of the      a_compare_matches_generation 8
-                                                    compare cycle and the parity of the next lookup
-   acl_stash_always_committed     dmt_acl_engine    the stash treats every packet as the flag owner      a_compare_matches_generation 7
-   root_pending_any_generation    dmt_lpm_engine    a dirty root gives its pending pointer to every      a_pointer_of_generation      6
-                                                    generation
-   root_flip_drops_pending        dmt_lpm_engine    the flip clears the dirty bit and keeps the active   a_views_match_shadow         7
-                                                    pointer
-   policy_pending_any_generation  dmt_seq_slot      a dirty policy gives its pending copy to every       a_policy_of_generation       5
-                                                    generation
-   policy_discard_keeps_dirty     dmt_bundle_ctrl   the rollback leaves the dirty bits set               a_idle_clean                 8
-   buddy_no_merge                 dmt_buddy_alloc   a free never merges with its buddy                   a_fail_allowed               13
-   buddy_split_drops_half         dmt_buddy_alloc   a split leaves the upper halves it passes taken      a_fail_allowed               9
-   buddy_largest_first            dmt_buddy_alloc   an allocation takes the largest order that has a     a_grant_first_fit            13
-                                                    free block
-   buddy_count_picked_order       dmt_buddy_alloc   the free count takes off the size of the order       a_free_count                 7
-                                                    taken instead of the order asked for
-   ============================== ================= ==================================================== ============================ ====
+   ============================== =================== ==================================================== ============================ ====
+   fault                          file                edit                                                 caught by                    step
+   ============================== =================== ==================================================== ============================ ====
+   acl_owner_at_compare           dmt_acl_control     the memories compare with the flag owner of the      a_compare_matches_generation 8
+                                                      compare cycle and the parity of the next lookup
+   acl_stash_always_committed     dmt_acl_control     the stash treats every packet as the flag owner      a_compare_matches_generation 7
+   root_pending_any_generation    dmt_lpm_root_table  a dirty root gives its pending pointer to every      a_pointer_of_generation      6
+                                                      generation
+   root_flip_drops_pending        dmt_lpm_root_table  the flip clears the dirty bit and keeps the active   a_views_match_shadow         7
+                                                      pointer
+   policy_pending_any_generation  dmt_seq_slot        a dirty policy gives its pending copy to every       a_policy_of_generation       5
+                                                      generation
+   policy_discard_keeps_dirty     dmt_bundle_ctrl     the rollback leaves the dirty bits set               a_idle_clean                 8
+   buddy_no_merge                 dmt_buddy_alloc     a free never merges with its buddy                   a_fail_allowed               13
+   buddy_split_drops_half         dmt_buddy_alloc     a split leaves the upper halves it passes taken      a_fail_allowed               9
+   buddy_largest_first            dmt_buddy_alloc     an allocation takes the largest order that has a     a_grant_first_fit            13
+                                                      free block
+   buddy_count_picked_order       dmt_buddy_alloc     the free count takes off the size of the order       a_free_count                 7
+                                                      taken instead of the order asked for
+   ============================== =================== ==================================================== ============================ ====
 
 With ``make -j3 formal-faults`` (``FORMAL_TIMEOUT=900``), run beside the
 ``make formal`` run of the run time table, every planted fault of every
@@ -356,21 +357,21 @@ run, without a shadow rule set:
 
 .. table:: Unit checker assertions
 
-   ====================== ========================== ================================================
-   checker                assertion                  statement
-   ====================== ========================== ================================================
-   dmt_acl_checker        a_stash_generation,        the stash at s2 and every memory at s4 compare
-                          a_memory_generation        with the packet's parity against the flag owner
-                                                     of the read issue cycle
-   dmt_lpm_engine_checker a_root_view_held           the pointer read at the root stage is the one
-                                                     the packet's generation saw at the key stage
-   dmt_sequencer_checker  a_policy_view_held         the miss policy taken at a slot's engine stage
-                                                     is the one the packet's generation saw when the
-                                                     packet was accepted
-   dmt_buddy_checker      a_free_count,              the free count follows the handshakes, and a
-                          a_no_double_free           free finds neither its block nor one that holds
-                                                     it already free
-   ====================== ========================== ================================================
+   ========================== ========================== ================================================
+   checker                    assertion                  statement
+   ========================== ========================== ================================================
+   dmt_acl_checker            a_stash_generation,        the stash at s2 and every memory at s4 compare
+                              a_memory_generation        with the packet's parity against the flag owner
+                                                         of the read issue cycle
+   dmt_lpm_root_table_checker a_root_view_held           the pointer read at the root stage is the one
+                                                         the packet's generation saw at the key stage
+   dmt_sequencer_checker      a_policy_view_held         the miss policy taken at a slot's engine stage
+                                                         is the one the packet's generation saw when the
+                                                         packet was accepted
+   dmt_buddy_checker          a_free_count,              the free count follows the handshakes, and a
+                              a_no_double_free           free finds neither its block nor one that holds
+                                                         it already free
+   ========================== ========================== ================================================
 
 Run times
 ---------

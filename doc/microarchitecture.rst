@@ -547,7 +547,8 @@ update_alloc_free           in     free the block below, only while free ready a
 update_alloc_free_base      in     base, aligned to the order
 update_alloc_free_order     in     order of the freed block
 alloc_update_free_count     out    leaves in free blocks; reflects an allocation from
-                                   its done pulse and a free from the cycle after it
+                                   its done pulse and a free from the second cycle
+                                   after it
 ==========================  =====  ====================================================
 
 After reset every leaf is free, as blocks of ``ORDER_MAX``. Flop bitmaps take
@@ -839,7 +840,7 @@ header vector                    ``dmt_sequencer``,        40,448  a 512-bit del
                                                                    builder at the start of each slot
 ACL stashes                      ``dmt_acl_stash``         24,576  all 16 entries and their mask values are
                                                                    compared with every key
-ACL masks                        ``dmt_acl_engine``,       15,360  applied to every key by every memory
+ACL masks                        ``dmt_acl_control``,      15,360  applied to every key by every memory
                                  ``dmt_acl_memory``
 exact-match stashes              ``dmt_em_stash``          13,504  all 16 entries are compared with every key
 other RAM read data registers    ``dmt_ram_sp``            13,280  output registers of the exact-match banks,

@@ -8,11 +8,13 @@ set port_load 2.0
 
 # At the top the clock tree delivers the clock to each unit so that its
 # registers line up with their neighbours, so the port delays of a unit count
-# from the clock as it arrives at the unit's own registers. The assumed
-# insertion delay of the unit (DMT_CLOCK_LATENCY, from syn/pnr/units.txt) is the
-# ideal latency before the clock tree exists, and the port delays refer to the
-# first register clock pin by name, which follows the tree at every corner
-# once it is built.
+# from the clock as it arrives at the unit's own registers: they refer to the
+# first register clock pin by name, which follows the tree at every corner.
+# The assumed insertion delay of the unit (DMT_CLOCK_LATENCY, from
+# syn/pnr/units.txt) is given as source latency rather than ideal network
+# latency, because an ideal network latency reaches the registers but not the
+# arrival at a reference pin, which left the ports that much early before the
+# clock tree was built.
 set clock_latency 0
 if { [info exists ::env(DMT_CLOCK_LATENCY)] && $::env(DMT_CLOCK_LATENCY) ne "" } {
   set clock_latency $::env(DMT_CLOCK_LATENCY)
@@ -29,7 +31,7 @@ set data_outputs [all_outputs]
 set reference_pin {}
 if { [llength $clock_ports] > 0 } {
   create_clock -name clk -period $clock_period $clock_ports
-  set_clock_latency $clock_latency [get_clocks clk]
+  set_clock_latency -source $clock_latency [get_clocks clk]
   set clock_pin_names {}
   foreach pin [all_registers -edge_triggered -clock_pins] {
     lappend clock_pin_names [get_full_name $pin]
@@ -38,9 +40,7 @@ if { [llength $clock_ports] > 0 } {
     set reference_pin [get_pins [lindex [lsort $clock_pin_names] 0]]
   }
 } else {
-  # A unit without a clock port times its ports against a virtual clock. Its
-  # latency is given as source latency because ideal network latency of a
-  # virtual clock is dropped once the clock tree is built.
+  # a unit without a clock port, on a virtual clock
   create_clock -name clk -period $clock_period
   set_clock_latency -source $clock_latency [get_clocks clk]
 }

@@ -7,18 +7,23 @@ foreach corner $::env(CORNERS) {
 }
 
 # clock insertion delay per corner
-# The earliest and latest arrival of the first rising-edge latency line of the
-# report, which is the clock at register clock pins.
+# The rising-edge latency of the report less the source latency of the
+# constraints, which is the tree alone from the clock port to register clock
+# pins.
 proc clock_latency_range { corner } {
   sta::redirect_string_begin
   report_clock_latency -clock [get_clocks clk] -corner $corner -digits 2
   set text [sta::redirect_string_end]
   set rising 0
+  set source {}
   foreach line [split $text "\n"] {
     if { [string match "rise -> rise*" [string trim $line]] } {
       set rising 1
-    } elseif { $rising && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $line -> earliest latest] } {
-      return [list $earliest $latest]
+    } elseif { $rising && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+source latency\s*$} $line -> early late] } {
+      set source [list $early $late]
+    } elseif { $rising && [llength $source] == 2
+               && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $line -> earliest latest] } {
+      return [list [expr { $earliest - [lindex $source 0] }] [expr { $latest - [lindex $source 1] }]]
     }
   }
   return {}

@@ -447,9 +447,8 @@ class dmt_model;
   int bundle_route_ops;
   int bundle_fail_ops;
 
-  // Route memories, and their copy from before the bundle's first route operation. The
-  // placement is kept as a one-entry array because the pressure rows read route_live[0].
-  dmt_route_space route_live[1];
+  // route memories, and their copy from before the bundle's first route operation
+  dmt_route_space route_live;
   dmt_route_space route_saved;
   bit route_touched;
 
@@ -549,7 +548,7 @@ class dmt_model;
     state = BUNDLE_IDLE;
     clear_bundle();
     bundle_fail_ops = 0;
-    route_live[0] = new();
+    route_live = new();
     route_saved = null;
     route_touched = 1'b0;
     overrun_count = 0;
@@ -686,28 +685,28 @@ class dmt_model;
 
   function void route_close(bit committed);
     if (!route_touched) return;
-    if (committed) route_live[0].sweep();
-    else route_live[0] = route_saved;
+    if (committed) route_live.sweep();
+    else route_live = route_saved;
     route_touched = 1'b0;
   endfunction
 
   // 1: the route operation fits, 0: it fails with NO_RESOURCES
   function bit route_fits(dmt_rule rule, bit is_add);
-    return route_live[0].operate(rule, is_add, 1'b0);
+    return route_live.operate(rule, is_add, 1'b0);
   endfunction
 
   // a route operation that completed OK
   function void route_apply(dmt_rule rule, bit is_add);
     if (!route_touched) begin
-      route_saved = route_live[0].copy();
+      route_saved = route_live.copy();
       route_touched = 1'b1;
     end
-    void'(route_live[0].operate(rule, is_add, 1'b1));
+    void'(route_live.operate(rule, is_add, 1'b1));
   endfunction
 
   // free nodes of level m, or free results for m = 8, after the operations completed so far
   function int route_free(int m);
-    return route_live[0].free_count(m);
+    return route_live.free_count(m);
   endfunction
 
   // the counts read from LPM_FREE_NODES and LPM_FREE_RESULTS against the model, "" if equal
@@ -1184,7 +1183,7 @@ class dmt_model;
       dmt_rule rule = decode_rule(command);
       bit fits = route_fits(rule, op == OP_ROUTE_ADD);
       $display("NOTE route table: the model %s for %s of %s", fits ? "places every array" :
-               $sformatf("finds no block in memory %0d", route_live[0].failed_memory),
+               $sformatf("finds no block in memory %0d", route_live.failed_memory),
                op == OP_ROUTE_ADD ? "the add" : "the delete", rule.id());
     end
     if (op == OP_EM_ADD && expected == STATUS_TABLE_FULL && state == BUNDLE_OPEN && slots_used(

@@ -85,16 +85,12 @@ class dmt_pressure_tests extends dmt_trie_tests;
     test.parser.start(1'b0);
   endtask
 
-  // LPM_FREE_NODES(3) inside the open bundle, read once a later command has started, which
-  // the free counts are settled for. The command is a miss policy equal to the bundle's own.
+  // LPM_FREE_NODES(3) inside the open bundle, read once a later command has started
   task level3_settled(int expected, string what);
-    miss_policy_t same = model.bundle_policy.policy[5];
-    dmt_command filler = test.send(test.make_policy(5, int'(same.kind), int'(same.goto_table),
-                                                    same.action_ptr), 1'b1);
     logic [31:0] data;
     logic [1:0] response;
     longint accepted;
-    test.wait_command(filler);
+    settle();
     test.read_register(FREE_LEVEL3, data, response, accepted);
     $display("MEASURE route_pressure %s level3_free=%0d expected=%0d model=%0d", what, data[15:0],
              expected, model.route_free(3));
@@ -384,7 +380,7 @@ class dmt_pressure_tests extends dmt_trie_tests;
     logic [15:0] free_before[9];
     string outcome;
     dmt_rule copied;
-    int fits;
+    bit fits;
 
     // singles until level 3 is full: 256 under 11 and 255 under 12, grown by doubling
     for (int group = 0; group < 2; group++) begin
@@ -457,15 +453,11 @@ class dmt_pressure_tests extends dmt_trie_tests;
     bundle(operations, OP_BUNDLE_COMMIT, closing);
     outcome = status_name(add.status());
     $display("MEASURE route_pressure fragment copy_with_256_free=%s model=%0d largest_free_block=%0d",
-             outcome, fits, model.route_live[0].memory[3].largest());
-    if (fits < 0)
-      dmt_report::error("fragment: the placements of the model differ on the copy with 256 free");
-    else begin
-      test.expect_status(add, fits == 1 ? STATUS_OK : STATUS_NO_RESOURCES,
-                         "fragment, copy with 256 nodes free");
-      test.expect_status(closing, fits == 1 ? STATUS_OK : STATUS_BUNDLE_FAILED,
-                         "fragment, end of the bundle of the copy");
-    end
+             outcome, fits, model.route_live.memory[3].largest());
+    test.expect_status(add, fits ? STATUS_OK : STATUS_NO_RESOURCES,
+                       "fragment, copy with 256 nodes free");
+    test.expect_status(closing, fits ? STATUS_OK : STATUS_BUNDLE_FAILED,
+                       "fragment, end of the bundle of the copy");
     idle_free("fragment after the copy with 256 free", free);
 
     // with every single gone the reserve block of one node is released too, and two copies fit

@@ -94,11 +94,26 @@ class dmt_trie_tests;
     test.cycles(200);
   endtask
 
+  function void expect_model_free(logic [15:0] free[9], string what);
+    if (model.route_free_mismatch(free) != "")
+      dmt_report::error($sformatf("%s: %s", what, model.route_free_mismatch(free)));
+  endfunction
+
+  // A miss policy equal to the bundle's own, waited for. The free counts are settled only
+  // once a later command has started, and this one changes none of them.
+  task settle();
+    miss_policy_t same = model.bundle_policy.policy[5];
+    dmt_command filler = test.send(test.make_policy(5, int'(same.kind), int'(same.goto_table),
+                                                    same.action_ptr), 1'b1);
+    test.wait_command(filler);
+  endtask
+
   task read_free(string what, output logic [15:0] free[9]);
     test.quiesce();
     test.read_lpm_free(free);
     $display("MEASURE %s routes=%0d free_nodes_by_level=%s", what, model.store[3].count(),
              test.lpm_free_text(free));
+    expect_model_free(free, what);
     test.parser.start(1'b0);
   endtask
 
@@ -226,9 +241,11 @@ class dmt_trie_tests;
     void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
     foreach (operations[i]) void'(test.send(operations[i], 1'b1));
     test.wait_commands();
+    settle();
     test.read_lpm_free(free_during);
     $display("MEASURE trie_grow_abort open free_nodes_by_level=%s", test.lpm_free_text(free_during
              ));
+    expect_model_free(free_during, "grown arrays in the open bundle");
     for (int l = 1; l < 3; l++)
       if (free_during[l] >= free_before[l])
         dmt_report::error($sformatf(
@@ -373,9 +390,11 @@ class dmt_trie_tests;
     void'(test.send(test.make_control(OP_BUNDLE_OPEN), 1'b1));
     foreach (operations[i]) void'(test.send(operations[i], 1'b1));
     test.wait_commands();
+    settle();
     test.read_lpm_free(free_during);
     if (free_during == free_before)
       dmt_report::error($sformatf("%s: free counts unchanged after the first add", what));
+    expect_model_free(free_during, {what, ", after the first add"});
     void'(test.send(failing, 1'b1));
     closing = test.send(test.make_control(closing_opcode), 1'b1);
     test.wait_commands();
@@ -674,8 +693,7 @@ class dmt_trie_tests;
                           expected[m],
                           model.store[3].count()
                           ));
-    if (model.route_free_mismatch(free) != "")
-      dmt_report::error($sformatf("%s: %s", what, model.route_free_mismatch(free)));
+    expect_model_free(free, what);
   endtask
 
   // arrays of one block size in one memory, from the committed routes

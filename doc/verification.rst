@@ -294,12 +294,20 @@ placement back as it was at the OPEN.
 
 The model predicts OK or NO_RESOURCES for every route operation, and the
 completion must match. ``LPM_FREE_NODES`` and ``LPM_FREE_RESULTS`` are
-compared with the model whenever every register is checked at rest, in
-every ``top_route_pressure_*`` read at rest and inside a bundle, and in
-``top_route_exhaust`` and ``top_route_reopen`` before each bundle and after
-a rollback, and in the ``top_trie_release_race*`` rows after each race. The
-ports show no block address, so placement is seen only through these
-outcomes and counts.
+compared with the model at every read taken where the interface
+specification has them settled. These are the reads at rest, which include
+every check of all registers, the reads after an ABORT or a failed bundle,
+and the reads inside a bundle once a later command has started. A row that
+reads them inside a bundle first sends a miss policy equal to the bundle's
+own, which changes no count. The reads taken in every second cycle of a
+``top_trie_release_race*`` row, while the counts may still move, are not
+compared with the model but with the count derived from the committed
+routes, in the windows where they are settled. The ports show no block
+address, so placement is seen only through these outcomes and counts. With
+these comparisons the ``top_route_*`` and ``top_trie_*`` rows,
+``top_commit_point_route_add``, ``top_failed_bundles`` and
+``top_reset_walks`` of ``dv/tests.list``, and ``top_trie_history``, were run
+and passed.
 
 Because the order of the two blocks is fixed, the model keeps one placement
 and a single expected status for each route operation. When a completion

@@ -27,8 +27,7 @@ CAPACITY_TIMEOUT ?= 7200
 
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_PLAN := doc/verification.rst
-# upd_path drives the cuckoo paths of 16 moves and past them, which no top-level row reaches
-COVERAGE_TESTS ?= top_* regs_header upd_path
+COVERAGE_TESTS ?= top_* regs_header
 # Rows left out of coverage, with the reason for each:
 #   top_fill_t4            measures the fill figure of table 4 for make test, takes minutes and
 #                          reaches no code that top_fill_t0 leaves out
@@ -90,7 +89,7 @@ help:
 	@echo "make check-tools   the tools that make ci needs, with their versions"
 	@echo "make model     the protocol models (not in CI)"
 	@echo "make synth     full-size synthesis at the slow corner"
-	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests, the register test and upd_path,"
+	@echo "make coverage  line and branch coverage of rtl/ over the top-level tests and the register test,"
 	@echo "               at least 90% of each, and every required bin of the verification plan hit"
 	@echo "make formal    the SymbiYosys proofs of dv/formal (make formal-faults plants their faults)"
 	@echo "make pnr       synthesis, layout and equivalence of each unit of PNR_UNITS, and the gate-level test"

@@ -334,7 +334,7 @@ Coverage
 --------
 
 ``make coverage`` builds each testbench once with Verilator line and branch
-coverage, runs the top-level rows, ``regs_header`` and ``upd_path``, and
+coverage, runs the top-level rows and ``regs_header``, and
 merges the data of the rows that pass. Both the line and the branch figure
 of ``rtl/`` must be at least 90%. A line is covered when every line point on
 it was reached. A branch is one arm of an ``if``, of ``?:``, a case item or an ``else if``. The
@@ -377,7 +377,11 @@ must move every entry of the chain one bucket on. The last chain of 16 ends
 in a full bucket, so its inserts take the stash until it is full, move
 nothing, and the next insert fails with TABLE_FULL. The longest path of the
 random fill in ``top_fill_t0`` falls in ``moves_8_15``, and none of its inserts
-overflows, which is why ``make coverage`` also runs ``upd_path``.
+overflows. ``upd_path`` passes in ``make test`` with the checker's assertions
+on, but it is not in ``make coverage``: its Verilator build with coverage
+wrote one 195 MB source file that did not compile in 95 minutes, so the
+three bins it reaches are planned. A top-level row built from keys solved
+in the same way would count them.
 
 ======================================  ==================================================
 bin                                     reached by
@@ -463,9 +467,9 @@ bin                                     reached by
 ``cuckoo_path.moves_3``                 top_fill_t0
 ``cuckoo_path.moves_4_7``               top_fill_t0
 ``cuckoo_path.moves_8_15``              top_fill_t0
-``cuckoo_path.longest``                 upd_path
-``cuckoo_path.overflow_stash``          upd_path
-``cuckoo_path.overflow_full``           upd_path
+``cuckoo_path.longest``                 planned, upd_path
+``cuckoo_path.overflow_stash``          planned, upd_path
+``cuckoo_path.overflow_full``           planned, upd_path
 ======================================  ==================================================
 
 Hand-placed faults

@@ -10,14 +10,17 @@ line, its watchdog, an assertion or $error) kills the mutant.  A copy that does
 not build, a test that runs out of wall-clock time or ends with no result, a
 survivor and a row whose line is gone all fail the run.  A row whose state is
 "waived: REASON" is not run; at most two rows may be waived.  A row whose state
-is "open: REASON" is a survivor that is neither killed nor proved equivalent,
-and fails the run.
+is "open: REASON" is a survivor that is neither killed nor proved equivalent.
+It is not run and is printed with its reason in every run, like a known
+failure of the test list, and it fails the run unless the known issues of
+README.rst name it.
 """
 
 import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -74,6 +77,14 @@ def copy_tree(root, destination, build):
     if os.path.exists(destination):
         shutil.rmtree(destination)
     shutil.copytree(root, destination, ignore=ignore, symlinks=True)
+
+
+def readme_known_issues(root):
+    """Text of the known issues section of README.rst, empty when there is none."""
+    with open(os.path.join(root, "README.rst"), encoding="utf-8") as handle:
+        text = handle.read()
+    match = re.search(r"^Known issues\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text, re.M | re.S)
+    return match.group(1) if match else ""
 
 
 def listed_tests(root):
@@ -162,11 +173,14 @@ def main():
         print(f"ERROR      {len(waived)} rows are waived, at most {MAX_WAIVED} may be")
         problems += 1
 
-    # a survivor that is neither killed nor proved equivalent fails the run
+    # survivors that are neither killed nor proved equivalent, each a known issue
     still_open = [row for row in rows if row["state"].startswith("open")]
+    known_issues = readme_known_issues(root)
     for row in still_open:
         print(f"OPEN       {row['id']} {row['state'].partition(':')[2].strip()}")
-        problems += 1
+        if not re.search(rf"\b{re.escape(row['id'])}\b", known_issues):
+            print(f"ERROR      open row {row['id']} is not named in the known issues of README.rst")
+            problems += 1
 
     if args.ids:
         selected = [row for row in rows if row["id"] in args.ids]

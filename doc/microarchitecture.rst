@@ -528,6 +528,16 @@ runs. Ready is therefore low for two cycles after a free in an allocator
 without RAM and for four cycles in the result allocator, longer while a RAM
 write is held.
 
+The free count adds a free from the first register of the free pipeline, a
+cycle after the request. A free of a walk record is presented only when the
+free ready of all nine allocators is high, and that ready left no time for the
+add in the same cycle. The interface asks only that the counts settle before
+the next command starts. With this change ``make synth-unit`` on
+``dmt_lpm_update`` met the clock with 70 ps to spare, and its latest path into a
+free count starts at that register and keeps 83 ps. The unit run of the
+revision before met it with 92 ps, so the unit alone does not reproduce the
+miss of ``make synth``.
+
 ==========================  =====  ====================================================
 signal                      dir    meaning
 ==========================  =====  ====================================================
@@ -811,7 +821,9 @@ cycles (``make test``, top_reopen_acl, bound 2,304). But ``make synth`` then
 missed the clock by 41 ps on the occupancy counts of the ACL update unit, so
 the rule was taken back. The next run without it missed by 37 ps on the
 route allocators, whose RTL had not changed, so both misses lie within the
-spread of full-size synthesis from one revision to the next.
+spread of full-size synthesis from one revision to the next. Once the route
+allocators counted a free a cycle later (section Trie free space), ``make
+synth`` missed by 47 ps, again on the occupancy counts of the ACL update unit.
 
 Large flop groups
 -----------------

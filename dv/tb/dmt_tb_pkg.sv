@@ -24,5 +24,6 @@ package dmt_tb_pkg;
   `include "dmt_tb_tests_directed.svh"
   `include "dmt_tb_tests_stash.svh"
   `include "dmt_tb_tests_pressure.svh"
+  `include "dmt_tb_tests_cuckoo.svh"
 
 endpackage

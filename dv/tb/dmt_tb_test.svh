@@ -131,6 +131,7 @@ class dmt_test;
       "reopen_acl": test_reopen_acl();
       "acl_stash_full": test_acl_stash_full();
       "route_pressure": test_route_pressure();
+      "cuckoo_path": test_cuckoo_path();
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -661,4 +662,6 @@ class dmt_test;
   extern task watch_settle();
   extern task test_acl_stash_full();
   extern task test_route_pressure();
+  extern function key_t key_in_buckets(int bucket_0, int bucket_1);
+  extern task test_cuckoo_path();
 endclass

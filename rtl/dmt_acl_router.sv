@@ -287,58 +287,96 @@ module dmt_acl_router
 
   // occupancy: a slot that turns non-empty counts up, one that turns empty
   // counts down. A walk write with flags set replaces a pending rule in place
-  // and leaves the counts alone.
+  // and leaves the counts alone. The count enables are registered first, so
+  // that no request decode of the update unit reaches the adders, and the
+  // counts follow an accepted write one cycle later.
   for (genvar t = 0; t < ACL_TABLES; t++) begin : g_occupancy
-    logic fill;
-    logic free;
+    logic                    fill;
+    logic                    free;
+    logic                    fill_q;
+    logic                    free_q;
+    logic                    walk_free_q;
+    logic [   ACL_MASKS-1:0] mask_fill;
+    logic [   ACL_MASKS-1:0] mask_free;
+    logic [   ACL_MASKS-1:0] mask_walk_free;
+    logic [   ACL_MASKS-1:0] mask_fill_q;
+    logic [   ACL_MASKS-1:0] mask_free_q;
+    logic [   ACL_MASKS-1:0] mask_walk_free_q;
+    logic [ACL_MEMORIES-1:0] memory_fill;
+    logic [ACL_MEMORIES-1:0] memory_free;
+    logic [ACL_MEMORIES-1:0] memory_walk_free;
+    logic [ACL_MEMORIES-1:0] memory_fill_q;
+    logic [ACL_MEMORIES-1:0] memory_free_q;
+    logic [ACL_MEMORIES-1:0] memory_walk_free_q;
 
     assign fill = aclupd_write_accept[t] && aclupd_router_fill;
     assign free = aclupd_write_accept[t] && aclupd_router_free;
 
+    for (genvar m = 0; m < ACL_MASKS; m++) begin : g_mask_event
+      assign mask_fill[m] = fill && aclupd_router_mask == ACL_MASK_INDEX_W'(m);
+      assign mask_free[m] = free && aclupd_router_mask == ACL_MASK_INDEX_W'(m);
+      assign mask_walk_free[m] = walk_frees[t] && walk_free_mask == ACL_MASK_INDEX_W'(m);
+    end
+
+    for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_memory_event
+      assign memory_fill[j] = fill && !aclupd_stash_select[t] && aclupd_target[j];
+      assign memory_free[j] = free && !aclupd_stash_select[t] && aclupd_target[j];
+      assign memory_walk_free[j] = walk_frees[t] && walk_memory_accept[t][j];
+    end
+
+    // count enables
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_q             <= 1'b0;
+        free_q             <= 1'b0;
+        walk_free_q        <= 1'b0;
+        mask_fill_q        <= '0;
+        mask_free_q        <= '0;
+        mask_walk_free_q   <= '0;
+        memory_fill_q      <= '0;
+        memory_free_q      <= '0;
+        memory_walk_free_q <= '0;
+      end else begin
+        fill_q             <= fill;
+        free_q             <= free;
+        walk_free_q        <= walk_frees[t];
+        mask_fill_q        <= mask_fill;
+        mask_free_q        <= mask_free;
+        mask_walk_free_q   <= mask_walk_free;
+        memory_fill_q      <= memory_fill;
+        memory_free_q      <= memory_free;
+        memory_walk_free_q <= memory_walk_free;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         occupancy_q[t] <= '0;
-      end else if (fill || free || walk_frees[t]) begin
-        occupancy_q[t] <= occupancy_q[t] + OCCUPANCY_W'(fill) - OCCUPANCY_W'(free) -
-            OCCUPANCY_W'(walk_frees[t]);
+      end else if (fill_q || free_q || walk_free_q) begin
+        occupancy_q[t] <= occupancy_q[t] + OCCUPANCY_W'(fill_q) - OCCUPANCY_W'(free_q) -
+            OCCUPANCY_W'(walk_free_q);
       end
     end
 
     for (genvar m = 0; m < ACL_MASKS; m++) begin : g_mask
-      logic mask_fill;
-      logic mask_free;
-      logic mask_walk_free;
-
-      assign mask_fill = fill && aclupd_router_mask == ACL_MASK_INDEX_W'(m);
-      assign mask_free = free && aclupd_router_mask == ACL_MASK_INDEX_W'(m);
-      assign mask_walk_free = walk_frees[t] && walk_free_mask == ACL_MASK_INDEX_W'(m);
-
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           mask_occupancy_q[t][m] <= '0;
-        end else if (mask_fill || mask_free || mask_walk_free) begin
-          mask_occupancy_q[t][m] <= mask_occupancy_q[t][m] + OCCUPANCY_W'(mask_fill) -
-              OCCUPANCY_W'(mask_free) - OCCUPANCY_W'(mask_walk_free);
+        end else if (mask_fill_q[m] || mask_free_q[m] || mask_walk_free_q[m]) begin
+          mask_occupancy_q[t][m] <= mask_occupancy_q[t][m] + OCCUPANCY_W'(mask_fill_q[m]) -
+              OCCUPANCY_W'(mask_free_q[m]) - OCCUPANCY_W'(mask_walk_free_q[m]);
         end
       end
     end
 
     for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_memory_count
-      logic memory_fill;
-      logic memory_free;
-      logic memory_walk_free;
-
-      assign memory_fill = fill && !aclupd_stash_select[t] && aclupd_target[j];
-      assign memory_free = free && !aclupd_stash_select[t] && aclupd_target[j];
-      assign memory_walk_free = walk_frees[t] && walk_memory_accept[t][j];
-
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           memory_occupancy_q[t][j] <= '0;
-        end else if (memory_fill || memory_free || memory_walk_free) begin
+        end else if (memory_fill_q[j] || memory_free_q[j] || memory_walk_free_q[j]) begin
           memory_occupancy_q[t][j] <= memory_occupancy_q[t][j] +
-              MEMORY_OCCUPANCY_W'(memory_fill) - MEMORY_OCCUPANCY_W'(memory_free) -
-              MEMORY_OCCUPANCY_W'(memory_walk_free);
+              MEMORY_OCCUPANCY_W'(memory_fill_q[j]) - MEMORY_OCCUPANCY_W'(memory_free_q[j]) -
+              MEMORY_OCCUPANCY_W'(memory_walk_free_q[j]);
         end
       end
     end

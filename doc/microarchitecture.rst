@@ -808,22 +808,22 @@ By these figures the ACL walk ready does not add up. Its feed-through share
 of 703 ps, the OR of the three walk readies in ``dmt_upd_status`` and the
 911 ps that the bundle controller needs to load its walk skid register from
 the ready leave the period short by 111 ps before any wire. The exact-match
-walk ready keeps at least 183 ps for wires. The whole block still meets the
-clock in ``make synth``, which builds the logic across the unit borders.
-Either side can be shortened without a change at the block's ports. The
-bundle walk can load the wide data of its skid register on register state
-alone, as the route copy requests do, which has not been made. The ACL router
-can take a walk write only into an empty memory register while no write of
-its table is held. That was tried: the feed-through share fell to 518 ps
-(``make synth-unit``), the path added up with 6 ps to spare, and the next
-open after an ACL-only commit of 1,024 operations grew from 1,138 to 1,472
-cycles (``make test``, top_reopen_acl, bound 2,304). But ``make synth`` then
-missed the clock by 41 ps on the occupancy counts of the ACL update unit, so
-the rule was taken back. The next run without it missed by 37 ps on the
-route allocators, whose RTL had not changed, so both misses lie within the
-spread of full-size synthesis from one revision to the next. Once the route
-allocators counted a free a cycle later (section Trie free space), ``make
-synth`` missed by 47 ps, again on the occupancy counts of the ACL update unit.
+walk ready keeps at least 183 ps for wires. Either side can be shortened
+without a change at the block's ports. The bundle walk can load the wide data
+of its skid register on register state alone, as the route copy requests do,
+which has not been made. The ACL router can take a walk write only into an
+empty memory register while no write of its table is held, which brings the
+feed-through share to 518 ps (``make synth-unit``) but lengthens the next
+open after an ACL-only commit of 1,024 operations from 1,138 to 1,472 cycles
+(``make test``, top_reopen_acl, bound 2,304), so it is not used.
+
+Full-size synthesis builds the logic across the unit borders, where the ACL
+walk ready path is timed as a whole. The ACL router registers the count
+enables of its occupancy counters, so the counts follow an accepted write
+one cycle later and no request decode of the ACL update unit reaches their
+adders. With that register ``make synth`` meets the clock with 64 ps to
+spare, and the latest path lies inside an ACL memory, from the masked key to
+the bucket index of its hash.
 
 Large flop groups
 -----------------

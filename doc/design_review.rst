@@ -5,8 +5,11 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan later added four
 cases. Every finding below was shown with a concrete failing case. The fix
 is part of the design, and the last column names the test or run that covers
-it. Tests are rows of ``dv/tests.list`` and run under ``make test`` unless
-another target is named.
+it. A reading of the later changes to the table counters, the route reserve
+order, the registered maintenance readies and the layout units added the last
+three rows of the first table, whose fixes are not yet made. Tests are rows
+of ``dv/tests.list`` and run under ``make test`` unless another target is
+named.
 
 .. list-table::
    :header-rows: 1
@@ -138,6 +141,48 @@ another target is named.
      - ``acl_s1`` capacity part and ``top_acl_capacity`` with 12, 2 and 2
        memories, ``top_acl_capacity_spread`` with seven masks of 400 rules
        and one of 1,296, two memories each.
+   * - The ACL walk ready misses the clock across three layout units. The
+       ACL memory ready leaves its unit at 98 ps, the ACL update unit passes
+       it to ``acl_upd_walk_ready`` in 703 ps, ``dmt_upd_status`` adds 66 ps
+       and the bundle controller needs 911 ps to load its walk skid
+       register, 1,778 ps against a period of 1,667 ps. Every unit meets its
+       own input and output delays of 400 ps, so the unit layouts pass
+       while the block fails.
+     - serious
+     - The ACL router takes a walk write only into an empty memory register
+       while no write of its table is held, which gives 518 ps and a path
+       of 1,593 ps. The next open after an ACL-only commit of 1,024
+       operations then takes 1,472 cycles, inside the bound of 2,304. The
+       walk input of the ACL update unit, which arrives through
+       ``dmt_upd_status`` at 166 ps, is timed too, and the constraints of
+       the units on this path carry their shares in place of the flat
+       400 ps.
+     - not yet covered
+   * - An ACL_ADD completes OK and the host reads ACL_MASK_OCCUPANCY of the
+       rule's mask in the cycle in which the completion is transferred. The
+       router now counts the write a cycle later, and the interface
+       specification gives no cycle from which the occupancy registers
+       include an operation, so a testbench can expect neither value.
+     - minor
+     - The interface specification states that OCCUPANCY, STASH_USED and
+       ACL_MASK_OCCUPANCY include an operation in every read accepted after
+       its completion is transferred, and the completion of an ACL add is
+       held until its count has moved.
+     - not yet covered
+   * - A bundle of 300 IPv4 ROUTE_ADD commands is followed by one that fails
+       with NO_RESOURCES and by a MISS_POLICY. The MISS_POLICY completes
+       with BUNDLE_FAILED while the rollback still frees the result blocks
+       of the earlier adds, so two reads of LPM_FREE_RESULTS after its
+       completion differ, although the counts are specified as settled
+       before the next command starts. The later free count of the route
+       allocators is justified by that rule alone.
+     - minor
+     - The interface specification limits the rule to commands after a
+       route operation, sweep or release has completed, and says that in
+       FAILED the counts move while the rollback runs and settle before the
+       ABORT or the closing COMMIT completes. The microarchitecture cites
+       the whole rule.
+     - not yet covered
 
 Review of the trie free space
 -----------------------------

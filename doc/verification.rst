@@ -119,9 +119,9 @@ delete and re-add of one key in a bundle           top_delete_readd, top_route_m
 add then delete of one key in a bundle             top_delete_readd                          ``bundle_edit.add_then_delete``
 insert whose kick chain overflows the stash        top_stash_overflow                        ``stash.exact_full``,
                                                                                              ``exact_add.full_below_limit``
-insert over a cuckoo path of 1 to 16 moves         upd_path                                  ``cuckoo_path.moves_*``,
+insert over a cuckoo path of 1 to 16 moves         upd_path, top_cuckoo_path                 ``cuckoo_path.moves_*``,
                                                                                              ``cuckoo_path.longest``
-insert that finds no path of at most 16 moves      upd_path                                  ``cuckoo_path.overflow_*``
+insert that finds no path of at most 16 moves      upd_path, top_cuckoo_path                 ``cuckoo_path.overflow_*``
 ACL add with its buckets and the stash full        top_acl_stash_full                        ``stash.acl_full``
 third copy of a route array with two blocks free   top_route_pressure_edge                   ``status.no_resources``
 delete on the reserve block, and one past it       top_route_pressure_edge
@@ -378,10 +378,26 @@ in a full bucket, so its inserts take the stash until it is full, move
 nothing, and the next insert fails with TABLE_FULL. The longest path of the
 random fill in ``top_fill_t0`` falls in ``moves_8_15``, and none of its inserts
 overflows. ``upd_path`` passes in ``make test`` with the checker's assertions
-on, but it is not in ``make coverage``: its Verilator build with coverage
-wrote one 195 MB source file that did not compile in 95 minutes, so the
-three bins it reaches are planned. A top-level row built from keys solved
-in the same way would count them.
+on, but it is not in ``make coverage``, because its Verilator build with
+coverage wrote one 195 MB source file that did not compile in 95 minutes.
+
+``top_cuckoo_path`` builds two chains of 16 entries in table 0 in the same
+way, through the command port only, and counts ``longest``,
+``overflow_stash`` and ``overflow_full`` in ``make coverage``. Like
+``upd_path``, it relies on an add taking its bank 0 bucket while that bucket
+has a free way. The add into the chain that ends in a free bucket
+must complete OK with ``STASH_USED(0)`` unchanged, and after the commit
+every moved entry must still hit with its action. Each add into the chain
+that ends in a full bucket must complete OK and raise ``STASH_USED(0)`` by
+one until it reads 16, the next add must fail with TABLE_FULL, and the
+rollback must leave the committed set and ``STASH_USED(0)`` as they were.
+The reference model does not follow cuckoo paths. Below the admission limit
+it allows TABLE_FULL only for a full bucket pair or from the fill figure of
+90% up, so the row first adds 3,545 keys whose buckets are clear of the
+chains, which brings the occupancy at the last add to 3,702. The row passes
+in ``make test``, and with seeds 88 and 89 as well. A coverage run of this
+row alone, with the options of ``make coverage``, counted all nine
+``cuckoo_path`` bins. The whole ``make coverage`` has not been run with it.
 
 ======================================  ==================================================
 bin                                     reached by
@@ -467,9 +483,9 @@ bin                                     reached by
 ``cuckoo_path.moves_3``                 top_fill_t0
 ``cuckoo_path.moves_4_7``               top_fill_t0
 ``cuckoo_path.moves_8_15``              top_fill_t0
-``cuckoo_path.longest``                 planned, upd_path
-``cuckoo_path.overflow_stash``          planned, upd_path
-``cuckoo_path.overflow_full``           planned, upd_path
+``cuckoo_path.longest``                 top_cuckoo_path
+``cuckoo_path.overflow_stash``          top_cuckoo_path
+``cuckoo_path.overflow_full``           top_cuckoo_path
 ======================================  ==================================================
 
 Hand-placed faults

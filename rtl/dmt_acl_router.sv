@@ -96,7 +96,6 @@ module dmt_acl_router
   logic [ACL_MEMORIES-1:0] aclupd_target;
 
   // request registers in front of the engines
-  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] next_valid;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] next_write;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0][ACL_BUCKET_W-1:0] next_bucket;
   logic [ACL_TABLES-1:0][ACL_WAYS-1:0] next_way_enable;
@@ -106,6 +105,9 @@ module dmt_acl_router
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_free;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] aclupd_ready;
   logic [ACL_TABLES-1:0] write_fields_free;
+  logic [ACL_TABLES-1:0] write_fields_idle;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] aclupd_load;
+  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] walk_load;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_valid_q;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_write_q;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0][ACL_BUCKET_W-1:0] request_bucket_q;
@@ -145,6 +147,8 @@ module dmt_acl_router
   // decode of the update unit reaches a RAM pin. A memory register takes a new
   // request once its last one is taken. The write fields are shared by the
   // memories of a table, so a write waits until no other write is held.
+  // A walk write waits for an empty register and idle write fields instead,
+  // so the walk ready leaves this unit without the engine's ready in it.
   for (genvar t = 0; t < ACL_TABLES; t++) begin : g_table
     logic table_is_aclupd;
     logic table_is_walk;
@@ -154,13 +158,13 @@ module dmt_acl_router
 
     assign write_fields_free[t] =
         (request_valid_q[t] & request_write_q[t] & ~request_taken[t]) == '0;
+    assign write_fields_idle[t] = (request_valid_q[t] & request_write_q[t]) == '0;
 
     for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_memory
       assign aclupd_select[t][j] = table_is_aclupd && aclupd_router_req_valid[j];
       assign walk_select[t][j] = table_is_walk && !upd_acl_walk_write.in_stash &&
           walk_memory == ACL_MEMORY_INDEX_W'(j);
 
-      assign next_valid[t][j] = aclupd_select[t][j] || walk_select[t][j];
       assign next_write[t][j] = aclupd_select[t][j] ? aclupd_router_req_write : 1'b1;
       assign next_bucket[t][j] = aclupd_select[t][j] ? aclupd_router_req_bucket[j] : walk_bucket;
 
@@ -168,11 +172,12 @@ module dmt_acl_router
       assign request_free[t][j] = !request_valid_q[t][j] || request_taken[t][j];
       assign aclupd_ready[t][j] = request_free[t][j] &&
           (!aclupd_router_req_write || write_fields_free[t]);
-      assign request_load[t][j] = next_valid[t][j] && request_free[t][j] &&
-          (!next_write[t][j] || write_fields_free[t]);
+      assign aclupd_load[t][j] = aclupd_select[t][j] && aclupd_ready[t][j];
+      assign walk_load[t][j] = walk_select[t][j] && !aclupd_select[t][j] &&
+          !request_valid_q[t][j] && write_fields_idle[t];
+      assign request_load[t][j] = aclupd_load[t][j] || walk_load[t][j];
 
-      assign walk_memory_accept[t][j] = walk_select[t][j] && !aclupd_select[t][j] &&
-          request_load[t][j];
+      assign walk_memory_accept[t][j] = walk_load[t][j];
     end
 
     assign next_way_enable[t] = aclupd_select[t] != '0 ? aclupd_router_req_way_enable :
@@ -213,7 +218,7 @@ module dmt_acl_router
     // a memory write never reach the engine in one cycle.
     assign aclupd_stash_select[t] = table_is_aclupd && aclupd_router_stash_write;
     assign walk_stash_select[t] = table_is_walk && upd_acl_walk_write.in_stash;
-    assign stash_load[t] = aclupd_stash_select[t] || (walk_stash_select[t] && write_fields_free[t]);
+    assign stash_load[t] = aclupd_stash_select[t] || (walk_stash_select[t] && write_fields_idle[t]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -200,7 +200,9 @@ second cycle free, and a later request to the same memory never overtakes it.
 
 The ACL memories of one table share the entry and way enable of a held
 write, so a second write to that table waits until the first has been taken,
-and a walk write to the stash waits for a held memory write. A stash write is
+and a walk write to the stash waits for a held memory write. A walk write
+to a memory waits for an empty register and for no write of its table to be
+held. A stash write is
 stored one cycle after its handover. The read data of the operation's ACL
 table is registered in the router before it is compared, which adds one cycle
 to every read of an ACL operation. Inside an ACL engine the stash compares
@@ -221,8 +223,7 @@ it over. An OPEN is accepted no earlier than two cycles after the last walk
 write is taken, and the flag owner changes at the end of that cycle, so a
 lookup that sees the new flag owner also sees every write of the walk. Within
 an operation the moves of a cuckoo chain are one MOVE cycle apart, which keeps
-their order across the two banks. The node and result requests of the route
-sub-unit reach the route engine without such registers.
+their order across the two banks.
 
 Update engine and bundle controller
 -----------------------------------
@@ -718,9 +719,9 @@ from another input.
 ====================================  =========================  ======================  =========================  ========
 unit, output and inputs               upstream ps                feed-through ps         downstream ps              sum ps
 ====================================  =========================  ======================  =========================  ========
-``dmt_acl_update``,                   98 (ACL memory ready)      703, then at most 66    911 (bundle walk skid)     1,778
-``acl_upd_walk_ready`` from                                      in ``dmt_upd_status``
-``acl_upd_req_ready`` and the walk
+``dmt_acl_update``,                   166 (bundle walk through   518, then at most 66    911 (bundle walk skid)     1,661
+``acl_upd_walk_ready`` from the       ``dmt_upd_status``)        in ``dmt_upd_status``
+walk
 ``dmt_em_maint``,                     106 (exact-match ready),   at most 380, then at    911 (bundle walk skid)     at most
 ``router_bundle_walk_ready`` from     127 (bundle walk)          most 66 in                                         1,484
 ``em_upd_req_ready`` and the walk                                ``dmt_upd_status``
@@ -804,26 +805,24 @@ and ``dmt_csr``. The walk register of a level is timed on level 1 only. The
 outputs of the last two rows are read only by the bound checker of the ACL
 engine, so no register-to-register path of the block passes them.
 
-By these figures the ACL walk ready does not add up. Its feed-through share
-of 703 ps, the OR of the three walk readies in ``dmt_upd_status`` and the
-911 ps that the bundle controller needs to load its walk skid register from
-the ready leave the period short by 111 ps before any wire. The exact-match
-walk ready keeps at least 183 ps for wires. Either side can be shortened
-without a change at the block's ports. The bundle walk can load the wide data
-of its skid register on register state alone, as the route copy requests do,
-which has not been made. The ACL router can take a walk write only into an
-empty memory register while no write of its table is held, which brings the
-feed-through share to 518 ps (``make synth-unit``) but lengthens the next
-open after an ACL-only commit of 1,024 operations from 1,138 to 1,472 cycles
-(``make test``, top_reopen_acl, bound 2,304), so it is not used.
+The ACL router takes a walk write only into an empty memory register while
+no write of its table is held, so the ACL walk ready no longer depends on the
+ready of the ACL memories. Its feed-through share is 518 ps (``make
+synth-unit``), and with the walk input that reaches the ACL update unit
+through ``dmt_upd_status`` the path keeps 6 ps for wires. The rule lengthens
+the next open after an ACL-only commit of 1,024 operations from 1,138 to
+1,472 cycles (``make test``, top_reopen_acl, bound 2,304). The exact-match
+walk ready keeps at least 183 ps for wires. The bundle walk could also load
+the wide data of its skid register on register state alone, as the route
+copy requests do, which would give both walk readies more room; that has not
+been made.
 
-Full-size synthesis builds the logic across the unit borders, where the ACL
-walk ready path is timed as a whole. The ACL router registers the count
-enables of its occupancy counters, so the counts follow an accepted write
-one cycle later and no request decode of the ACL update unit reaches their
-adders. With that register ``make synth`` meets the clock with 64 ps to
-spare, and the latest path lies inside an ACL memory, from the masked key to
-the bucket index of its hash.
+Full-size synthesis builds the logic across the unit borders, where these
+paths are timed as a whole. The ACL router registers the count enables of
+its occupancy counters, so the counts follow an accepted write one cycle
+later and no request decode of the ACL update unit reaches their adders.
+With that register and the walk rule ``make synth`` meets the clock with
+45 ps to spare, and the latest path lies in the route update unit, from an array count of the route walk to its job register.
 
 Large flop groups
 -----------------

@@ -7,7 +7,8 @@ cases. Every finding below was shown with a concrete failing case. The fix
 is part of the design, and the last column names the test or run that covers
 it. A reading of the later changes to the table counters, the route reserve
 order, the registered maintenance readies and the layout units added the last
-three rows of the first table, whose fixes are not yet made. Tests are rows
+three rows of the first table. The fix of the first is made, and those of
+the other two are not. Tests are rows
 of ``dv/tests.list`` and run under ``make test`` unless another target is
 named.
 
@@ -150,14 +151,14 @@ named.
        while the block fails.
      - serious
      - The ACL router takes a walk write only into an empty memory register
-       while no write of its table is held, which gives 518 ps and a path
-       of 1,593 ps. The next open after an ACL-only commit of 1,024
-       operations then takes 1,472 cycles, inside the bound of 2,304. The
-       walk input of the ACL update unit, which arrives through
-       ``dmt_upd_status`` at 166 ps, is timed too, and the constraints of
-       the units on this path carry their shares in place of the flat
-       400 ps.
-     - not yet covered
+       while no write of its table is held, which gives a feed-through of
+       518 ps. With the walk input of the ACL update unit, which arrives
+       through ``dmt_upd_status`` at 166 ps, the path takes 1,661 ps. The
+       next open after an ACL-only commit of 1,024 operations then takes
+       1,472 cycles, inside the bound of 2,304. The layout constraints still
+       give every port the flat 400 ps, not the shares of this path.
+     - ``make synth`` (met with 45 ps to spare), ``top_reopen_acl``, the
+       microarchitecture, section "Paths across units".
    * - An ACL_ADD completes OK and the host reads ACL_MASK_OCCUPANCY of the
        rule's mask in the cycle in which the completion is transferred. The
        router now counts the write a cycle later, and the interface

@@ -2204,7 +2204,7 @@ module tb;
     close_bundle(1);
     settle_and_check();
 
-    test_path();
+    path_chain(EM_CUCKOO_PATH_MAX, 1'b0);
   endtask
 
   // a random key of table 0 with the given bucket in each bank, found by
@@ -2271,115 +2271,10 @@ module tb;
     return 1'b1;
   endfunction
 
-  // a cuckoo path of exactly EM_CUCKOO_PATH_MAX moves: buckets C0 to C15
-  // alternate between bank 0 and bank 1, and C16 (bank 0) has room. Entry Ei
-  // sits in Ci with its other bucket Ci+1 and is the only active entry there,
-  // the other ways hold pending adds of the same bundle. The new key has C0 and
-  // a bucket of pending adds as its buckets, so the walk can only follow the
-  // chain, and the add must take the path rather than a stash slot.
-  task automatic test_path();
-    localparam int unsigned LENGTH = EM_CUCKOO_PATH_MAX;
-    int chain[LENGTH+1];
-    int side;
-    bit taken[EM_BANKS][int];
-    key_t entries[LENGTH];
-    key_t blockers[$];
-    key_t key;
-    status_e status;
-    int unsigned stash_before;
-    int unsigned stash_after;
-
-    // free buckets, distinct within each bank
-    for (int i = 0; i <= LENGTH + 1; i++) begin
-      int b = (i == LENGTH + 1) ? 1 : i % 2;
-      int bucket;
-      do
-      bucket = $urandom_range((1 << EM_BUCKET_W[0]) - 1);
-      while (taken[b].exists(
-          bucket
-      ) || !bucket_empty(
-          b, bucket
-      ));
-      taken[b][bucket] = 1'b1;
-      if (i <= LENGTH) chain[i] = bucket;
-      else side = bucket;
-    end
-    for (int i = 0; i < LENGTH; i++) begin
-      entries[i] = (i % 2 == 0) ? key_in_buckets(chain[i], chain[i+1]) :
-          key_in_buckets(chain[i+1], chain[i]);
-    end
-
-    // an entry goes to bank 1 only when its bank 0 bucket is full, so the odd
-    // entries are added behind blockers that are deleted again
-    open_bundle();
-    for (int i = 1; i < LENGTH; i += 2) begin
-      repeat (EM_WAYS) begin
-        key = key_in_buckets(chain[i+1], $urandom_range((1 << EM_BUCKET_W[0]) - 1));
-        blockers.push_back(key);
-        em_add(0, key, random_action(0), status);
-      end
-    end
-    close_bundle(1);
-    settle_and_check();
-    open_bundle();
-    for (int i = 1; i < LENGTH; i += 2) em_add(0, entries[i], random_action(0), status);
-    close_bundle(1);
-    settle_and_check();
-    open_bundle();
-    foreach (blockers[i]) em_delete(0, blockers[i], status);
-    close_bundle(1);
-    settle_and_check();
-    open_bundle();
-    for (int i = 0; i < LENGTH; i += 2) em_add(0, entries[i], random_action(0), status);
-    close_bundle(1);
-    settle_and_check();
-    for (int i = 0; i < LENGTH; i++) begin
-      int b = i % 2;
-      bit placed = 1'b0;
-      for (int w = 0; w < EM_WAYS; w++) begin
-        em_entry_t entry = mirror_get(0, b, chain[i], w);
-        if (entry.flags == FLAGS_ACTIVE && entry.key == entries[i]) placed = 1'b1;
-      end
-      if (!placed) begin
-        $error("path entry %0d is not in its bucket", i);
-        errors++;
-      end
-    end
-
-    // fill the chain buckets and the side bucket with pending adds, then the add
-    open_bundle();
-    for (int i = 0; i < LENGTH; i += 2) begin
-      repeat (EM_WAYS - 1) begin
-        int other;
-        do other = $urandom_range((1 << EM_BUCKET_W[0]) - 1); while (taken[1].exists(other));
-        em_add(0, key_in_buckets(chain[i], other), random_action(0), status);
-      end
-    end
-    for (int i = 1; i < LENGTH; i += 2) begin
-      repeat (EM_WAYS - 1) em_add(0, key_in_buckets(chain[0], chain[i]), random_action(0), status);
-    end
-    repeat (EM_WAYS) em_add(0, key_in_buckets(chain[0], side), random_action(0), status);
-    stash_before = 0;
-    for (int i = 0; i < EM_STASH; i++) stash_before += em_upd_stash[0][i].flags != FLAGS_EMPTY;
-    em_add(0, key_in_buckets(chain[0], side), random_action(0), status);
-    if (status != STATUS_OK) begin
-      $error("add over a cuckoo path of %0d moves: %s", LENGTH, status.name());
-      errors++;
-    end
-    stash_after = 0;
-    for (int i = 0; i < EM_STASH; i++) stash_after += em_upd_stash[0][i].flags != FLAGS_EMPTY;
-    if (stash_after != stash_before) begin
-      $error("an add with a cuckoo path of %0d moves took a stash slot", LENGTH);
-      errors++;
-    end
-    close_bundle(1);
-    settle_and_check();
-  endtask
-
-  // Chains built as in test_path, with 1 to EM_CUCKOO_PATH_MAX entries and a free bucket at
-  // the end, so that the add moves exactly the entries of its chain. The last chain ends in a
-  // bucket of pending adds instead: its adds find no path within the limit and take stash
-  // slots until the stash is full, and the next add fails with TABLE_FULL.
+  // Chains of 1 to EM_CUCKOO_PATH_MAX entries with a free bucket at the end, so that the add
+  // moves exactly the entries of its chain. The last chain ends in a bucket of pending adds
+  // instead: its adds find no path within the limit and take stash slots until the stash is
+  // full, and the next add fails with TABLE_FULL.
   task automatic test_path_lengths();
     int lengths[$] = '{1, 2, 3, 5, 11, EM_CUCKOO_PATH_MAX};
     foreach (lengths[i]) path_chain(lengths[i], 1'b0);
@@ -2394,12 +2289,25 @@ module tb;
     return 1'b0;
   endfunction
 
+  function automatic bit bucket_holds_active(int b, int bucket, key_t key);
+    for (int w = 0; w < EM_WAYS; w++) begin
+      em_entry_t entry = mirror_get(0, b, bucket, w);
+      if (entry.flags == FLAGS_ACTIVE && entry.key == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int unsigned stash_count();
     int unsigned count = 0;
     for (int i = 0; i < EM_STASH; i++) count += em_upd_stash[0][i].flags != FLAGS_EMPTY;
     return count;
   endfunction
 
+  // a cuckoo path of the given length: buckets C0 to Cn-1 alternate between bank 0 and
+  // bank 1, and Cn has room unless end_full. Entry Ei sits in Ci with its other bucket Ci+1
+  // and is the only active entry there, the other ways hold pending adds of the same bundle.
+  // The new key has C0 and a bucket of pending adds as its buckets, so the walk can only
+  // follow the chain.
   task automatic path_chain(int length, bit end_full);
     int chain[$];
     int side;
@@ -2428,7 +2336,8 @@ module tb;
       else entries.push_back(key_in_buckets(chain[i+1], chain[i]));
     end
 
-    // odd entries behind blockers, as in test_path
+    // an entry goes to bank 1 only when its bank 0 bucket is full, so the odd
+    // entries are added behind blockers that are deleted again
     open_bundle();
     for (int i = 1; i < length; i += 2) begin
       repeat (EM_WAYS) begin
@@ -2452,8 +2361,8 @@ module tb;
     close_bundle(1);
     settle_and_check();
     for (int i = 0; i < length; i++) begin
-      if (!bucket_holds(i % 2, chain[i], entries[i])) begin
-        $error("chain of %0d: entry %0d is not in its bucket", length, i);
+      if (!bucket_holds_active(i % 2, chain[i], entries[i])) begin
+        $error("chain of %0d: entry %0d is not active in its bucket", length, i);
         errors++;
       end
     end

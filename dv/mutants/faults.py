@@ -22,26 +22,18 @@ ERROR_RE = re.compile(r"\berror\b|TEST FAILED|assertion", re.IGNORECASE)
 
 def read_faults(path):
     faults = {}
-    with open(path, encoding="utf-8") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.rstrip("\n")
-            if not text.strip() or text.startswith("#") or text.startswith("name\t"):
-                continue
-            fields = text.split("\t")
-            if len(fields) != len(COLUMNS):
-                raise ValueError(f"{path}:{number}: {len(fields)} columns, {len(COLUMNS)} expected")
-            row = dict(zip(COLUMNS, fields))
-            if row["old text"] == row["new text"]:
-                raise ValueError(f"{path}:{number}: {row['name']} changes nothing")
-            if not row["file"].startswith("rtl/"):
-                raise ValueError(f"{path}:{number}: {row['file']} is not a file of rtl/")
+    for number, row in run.table_rows(path, COLUMNS):
+        if row["old text"] == row["new text"]:
+            raise ValueError(f"{path}:{number}: {row['name']} changes nothing")
+        if not row["file"].startswith("rtl/"):
+            raise ValueError(f"{path}:{number}: {row['file']} is not a file of rtl/")
 
-            # rows of one name are planted together
-            fault = faults.setdefault(row["name"], {"edits": [], "tests": []})
-            fault["edits"].append(row)
-            for test in row["tests"].split():
-                if test not in fault["tests"]:
-                    fault["tests"].append(test)
+        # rows of one name are planted together
+        fault = faults.setdefault(row["name"], {"edits": [], "tests": []})
+        fault["edits"].append(row)
+        for test in row["tests"].split():
+            if test not in fault["tests"]:
+                fault["tests"].append(test)
     return faults
 
 

@@ -34,21 +34,28 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 RUNNER = os.path.join(os.path.dirname(HERE), "run_tests.py")
 
 
-def read_table(path):
-    rows = []
+def table_rows(path, columns):
+    """(line number, row) for each data line of a tab-separated table whose
+    header line starts with the first of columns; comments and blank lines are
+    skipped."""
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             text = text.rstrip("\n")
-            if not text.strip() or text.startswith("#") or text.startswith("id\t"):
+            if not text.strip() or text.startswith("#") or text.startswith(columns[0] + "\t"):
                 continue
             fields = text.split("\t")
-            if len(fields) != len(COLUMNS):
-                raise ValueError(f"{path}:{number}: {len(fields)} columns, {len(COLUMNS)} expected")
-            row = dict(zip(COLUMNS, fields))
-            if not row["line"].isdigit():
-                raise ValueError(f"{path}:{number}: line {row['line']!r} is not a number")
-            row["number"] = number
-            rows.append(row)
+            if len(fields) != len(columns):
+                raise ValueError(f"{path}:{number}: {len(fields)} columns, {len(columns)} expected")
+            yield number, dict(zip(columns, fields))
+
+
+def read_table(path):
+    rows = []
+    for number, row in table_rows(path, COLUMNS):
+        if not row["line"].isdigit():
+            raise ValueError(f"{path}:{number}: line {row['line']!r} is not a number")
+        row["number"] = number
+        rows.append(row)
     return rows
 
 

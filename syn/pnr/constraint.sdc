@@ -6,19 +6,29 @@ set output_delay_max 400
 set output_delay_min -30
 set port_load 2.0
 
+# unit clock model
 # At the top the clock tree delivers the clock to each unit so that its
-# registers line up with their neighbours, so the port delays of a unit count
-# from the clock as it arrives at the unit's own registers: they refer to the
-# first register clock pin by name, which follows the tree at every corner.
-# The assumed insertion delay of the unit (DMT_CLOCK_LATENCY, from
-# syn/pnr/units.txt) is given as source latency rather than ideal network
-# latency, because an ideal network latency reaches the registers but not the
-# arrival at a reference pin, which left the ports that much early before the
-# clock tree was built.
-set clock_latency 0
-if { [info exists ::env(DMT_CLOCK_LATENCY)] && $::env(DMT_CLOCK_LATENCY) ne "" } {
-  set clock_latency $::env(DMT_CLOCK_LATENCY)
+# registers line up with those of its neighbours, which launch and capture the
+# unit's port signals. The ports are therefore timed against a virtual clock,
+# clk_unit, whose latency is the insertion delay assumed for the unit
+# (DMT_CLOCK_LATENCY_WC and _BC, from syn/pnr/units.txt), while clk is
+# propagated from the clock port through the unit's own tree.
+set latency_wc 0
+set latency_bc 0
+if { [info exists ::env(DMT_CLOCK_LATENCY_WC)] && $::env(DMT_CLOCK_LATENCY_WC) ne "" } {
+  set latency_wc $::env(DMT_CLOCK_LATENCY_WC)
 }
+if { [info exists ::env(DMT_CLOCK_LATENCY_BC)] && $::env(DMT_CLOCK_LATENCY_BC) ne "" } {
+  set latency_bc $::env(DMT_CLOCK_LATENCY_BC)
+}
+
+# The timer keeps one latency per clock for every corner, and reads -min and
+# -max of a latency as early and late rather than as hold and setup. The
+# virtual clock therefore carries the WC figure, and the hold budgets are
+# moved by the difference to the BC figure, so that setup is timed against the
+# WC insertion delay and hold against the BC one. The sign-off report times
+# each corner again with its own figure (signoff.tcl).
+set hold_shift [expr { $latency_bc - $latency_wc }]
 
 set clock_ports [get_ports -quiet clk]
 set data_inputs [all_inputs]
@@ -27,37 +37,39 @@ if { [llength $clock_ports] > 0 } {
 }
 set data_outputs [all_outputs]
 
-# clock and reference point
-set reference_pin {}
+# clocks
+# The ideal latency of clk places its registers where the tree will put them
+# until the tree is built, and is replaced by the tree once clocks propagate.
 if { [llength $clock_ports] > 0 } {
   create_clock -name clk -period $clock_period $clock_ports
-  set_clock_latency -source $clock_latency [get_clocks clk]
-  set clock_pin_names {}
-  foreach pin [all_registers -edge_triggered -clock_pins] {
-    lappend clock_pin_names [get_full_name $pin]
-  }
-  if { [llength $clock_pin_names] > 0 } {
-    set reference_pin [get_pins [lindex [lsort $clock_pin_names] 0]]
-  }
-} else {
-  # a unit without a clock port, on a virtual clock
-  create_clock -name clk -period $clock_period
-  set_clock_latency -source $clock_latency [get_clocks clk]
+  set_clock_latency $latency_wc [get_clocks clk]
 }
+create_clock -name clk_unit -period $clock_period
+set_clock_latency -source $latency_wc [get_clocks clk_unit]
 
 # port budgets
 # A unit's rst_n is the output of the top-level reset synchronizer, so it is
 # timed like any other input.
-if { [llength $reference_pin] > 0 } {
-  set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
-  set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin $data_inputs
-  set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin $data_outputs
-  set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin $data_outputs
-} else {
-  set_input_delay -max $input_delay_max -clock clk $data_inputs
-  set_input_delay -min $input_delay_min -clock clk $data_inputs
-  set_output_delay -max $output_delay_max -clock clk $data_outputs
-  set_output_delay -min $output_delay_min -clock clk $data_outputs
+set_input_delay -max $input_delay_max -clock clk_unit $data_inputs
+set_input_delay -min [expr { $input_delay_min + $hold_shift }] -clock clk_unit $data_inputs
+set_output_delay -max $output_delay_max -clock clk_unit $data_outputs
+set_output_delay -min [expr { $output_delay_min - $hold_shift }] -clock clk_unit $data_outputs
+
+# Ports on a path that crosses units without a register take the budget of
+# syn/pnr/ports.txt instead, as "direction:port:delay" words in
+# DMT_PORT_BUDGETS.
+if { [info exists ::env(DMT_PORT_BUDGETS)] } {
+  foreach budget [split [string trim $::env(DMT_PORT_BUDGETS)]] {
+    if { $budget eq "" } {
+      continue
+    }
+    lassign [split $budget ":"] direction port delay
+    if { $direction eq "input" } {
+      set_input_delay -max $delay -clock clk_unit [get_ports $port]
+    } else {
+      set_output_delay -max $delay -clock clk_unit [get_ports $port]
+    }
+  }
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -1,15 +1,61 @@
 set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
-# worst slack per corner
-foreach corner $::env(CORNERS) {
-  puts $signoff_file [format "setup_slack %s %.2f" $corner [sta::worst_slack -max -corner $corner]]
-  puts $signoff_file [format "hold_slack %s %.2f" $corner [sta::worst_slack -min -corner $corner]]
+# exact timing per corner
+# The constraints carry the WC latency of the unit clock and hold budgets
+# moved to the BC figure, because the timer keeps one latency for all corners.
+# Here each corner is timed with its own latency and the nominal hold budgets,
+# and the constraints are put back afterwards.
+# The stage reads the constraints as the flow wrote them, so the nominal hold
+# budgets are taken from the source file and the latencies from the unit's row.
+set source_file [open $::env(SDC_FILE) r]
+foreach line [split [read $source_file] "\n"] {
+  regexp {^set (input_delay_min|output_delay_min) (-?[0-9.]+)\s*$} $line -> name value
+  if { [info exists name] } {
+    set $name $value
+    unset name
+  }
+}
+close $source_file
+set latency_wc $::env(DMT_CLOCK_LATENCY_WC)
+set hold_shift [expr { $::env(DMT_CLOCK_LATENCY_BC) - $latency_wc }]
+
+set clock_ports [get_ports -quiet clk]
+set data_inputs [all_inputs]
+if { [llength $clock_ports] > 0 } {
+  set data_inputs [delete_from_list $data_inputs $clock_ports]
+}
+set data_outputs [all_outputs]
+
+proc time_unit_clock { latency input_min output_min } {
+  global data_inputs data_outputs
+  set_clock_latency -source $latency [get_clocks clk_unit]
+  set_input_delay -min $input_min -clock clk_unit $data_inputs
+  set_output_delay -min $output_min -clock clk_unit $data_outputs
 }
 
+set port_report $::env(REPORTS_DIR)/6_port_paths.rpt
+file delete $port_report
+foreach corner $::env(CORNERS) {
+  time_unit_clock $::env(DMT_CLOCK_LATENCY_$corner) $input_delay_min $output_delay_min
+  puts $signoff_file [format "setup_slack %s %.2f" $corner [sta::worst_slack -max -corner $corner]]
+  puts $signoff_file [format "hold_slack %s %.2f" $corner [sta::worst_slack -min -corner $corner]]
+  foreach delay {max min} {
+    report_checks -from $data_inputs -path_delay $delay -corner $corner -format full_clock_expanded \
+      >> $port_report
+    report_checks -to $data_outputs -path_delay $delay -corner $corner -format full_clock_expanded \
+      >> $port_report
+  }
+  report_checks -path_delay max -corner $corner -group_path_count 1 -fields {slew cap fanout} \
+    > $::env(REPORTS_DIR)/6_worst_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 1 -fields {slew cap fanout} \
+    > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
+}
+time_unit_clock $latency_wc [expr { $input_delay_min + $hold_shift }] \
+  [expr { $output_delay_min - $hold_shift }]
+
 # clock insertion delay per corner
-# The rising-edge latency of the report less the source latency of the
-# constraints, which is the tree alone from the clock port to register clock
-# pins.
+# The rising-edge latency of the report less any source latency of clk, which
+# is the tree alone from the clock port to the register clock pins.
 proc clock_latency_range { corner } {
   sta::redirect_string_begin
   report_clock_latency -clock [get_clocks clk] -corner $corner -digits 2
@@ -90,25 +136,3 @@ puts $signoff_file [format "die_area_um2 %.1f" \
 
 puts $signoff_file "end"
 close $signoff_file
-
-report_checks -path_delay max -corner WC -group_path_count 1 -fields {slew cap fanout} \
-  > $::env(REPORTS_DIR)/6_worst_setup_WC.rpt
-report_checks -path_delay min -corner BC -group_path_count 1 -fields {slew cap fanout} \
-  > $::env(REPORTS_DIR)/6_worst_hold_BC.rpt
-
-# port paths at both corners
-set clock_ports [get_ports -quiet clk]
-set input_ports [all_inputs]
-if { [llength $clock_ports] > 0 } {
-  set input_ports [delete_from_list $input_ports $clock_ports]
-}
-set port_report $::env(REPORTS_DIR)/6_port_paths.rpt
-file delete $port_report
-foreach corner $::env(CORNERS) {
-  foreach delay {max min} {
-    report_checks -from $input_ports -path_delay $delay -corner $corner -format full_clock_expanded \
-      >> $port_report
-    report_checks -to [all_outputs] -path_delay $delay -corner $corner -format full_clock_expanded \
-      >> $port_report
-  }
-}

@@ -6,6 +6,7 @@ PNR_DIR = $(BUILD_DIR)/pnr
 PNR_CONFIG = syn/pnr/config.mk
 PNR_SDC = syn/pnr/constraint.sdc
 PNR_UNIT_TABLE = syn/pnr/units.txt
+PNR_PORT_TABLE = syn/pnr/ports.txt
 PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_bundle_ctrl \
 	dmt_key_builder dmt_key_builder_t1 dmt_key_builder_t2 dmt_key_builder_t3 dmt_key_builder_t4 \
 	dmt_sequencer dmt_reset_sync \
@@ -18,8 +19,8 @@ PNR_JOBS ?= $(JOBS)
 PNR_RTL_REV ?=
 # units laid out side by side, each with PNR_JOBS threads
 PNR_PARALLEL ?= 1
-# Largest difference in ps between the measured WC insertion delay of a unit
-# and its latency in syn/pnr/units.txt. One buffer level of the clock tree
+# Largest difference in ps between the measured insertion delay of a unit at
+# WC or BC and its latency for that corner in syn/pnr/units.txt. One buffer level of the clock tree
 # takes 27 to 51 ps at WC (dmt_cpl_tx), while the insertion delay of that unit
 # moved by 3 ps when its assumed latency went from 150 to 70 ps, so 50 ps passes
 # a repeat run and fails a tree that gained or lost a level.
@@ -30,6 +31,7 @@ PNR_MACRO_LIBS = $(SYNTH_MACRO_LIBS)
 PNR_DONT_USE = $(SYNTH_DONT_USE)
 
 PNR_ENV = PNR_CONFIG='$(PNR_CONFIG)' PNR_SDC='$(PNR_SDC)' PNR_UNIT_TABLE='$(PNR_UNIT_TABLE)' \
+	PNR_PORT_TABLE='$(PNR_PORT_TABLE)' \
 	RTL_FILELIST='$(RTL_FILELIST)' PNR_LATENCY_MARGIN='$(PNR_LATENCY_MARGIN)' \
 	PNR_RTL_REV='$(PNR_RTL_REV)' \
 	PNR_JOBS='$(PNR_JOBS)' PNR_CELL_LIBS='$(PNR_CELL_LIBS)' PNR_MACRO_LIBS='$(PNR_MACRO_LIBS)' \

@@ -3,9 +3,9 @@
 
 The layout fails on a missing report or section, a line that cannot be read,
 an unrouted net, a router DRC violation, a negative setup or hold slack at
-any corner, or a WC clock insertion delay that differs from the assumed one by
-more than the margin. The figures are appended to --figures as "name value"
-lines.
+any corner, or a clock insertion delay at WC or BC that differs from the one
+assumed for that corner by more than the margin. The figures are appended to
+--figures as "name value" lines.
 """
 
 import argparse
@@ -90,7 +90,8 @@ def main():
     parser.add_argument("--reports", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--figures", required=True)
-    parser.add_argument("--assumed-latency", type=float, required=True)
+    parser.add_argument("--assumed-latency-wc", type=float, required=True)
+    parser.add_argument("--assumed-latency-bc", type=float, required=True)
     parser.add_argument("--latency-margin", type=float, required=True)
     args = parser.parse_args()
 
@@ -113,15 +114,17 @@ def main():
             if values[(kind, corner)] < 0:
                 faults.append(f"{kind.replace('_', ' ')} {values[(kind, corner)]:.2f} ps at {corner}")
     clocked = "clock_port" not in values
-    insertion = None
+    assumed = {"WC": args.assumed_latency_wc, "BC": args.assumed_latency_bc}
+    insertion = {}
     if clocked:
-        earliest, latest = values[("clock_latency", "WC")]
-        insertion = (earliest + latest) / 2
-    if clocked and abs(insertion - args.assumed_latency) > args.latency_margin:
-        faults.append(
-            f"clock insertion delay {insertion:.1f} ps at WC, assumed {args.assumed_latency:g} ps "
-            f"with a margin of {args.latency_margin:g} ps"
-        )
+        for corner in CORNERS:
+            earliest, latest = values[("clock_latency", corner)]
+            insertion[corner] = (earliest + latest) / 2
+            if abs(insertion[corner] - assumed[corner]) > args.latency_margin:
+                faults.append(
+                    f"clock insertion delay {insertion[corner]:.1f} ps at {corner}, assumed "
+                    f"{assumed[corner]:g} ps with a margin of {args.latency_margin:g} ps"
+                )
 
     with open(args.figures, "a", encoding="utf-8") as figures:
         for key in SIGNOFF_KEYS:
@@ -133,7 +136,8 @@ def main():
             for corner in CORNERS:
                 earliest, latest = values[("clock_latency", corner)]
                 figures.write(f"clock_latency_{corner} {earliest:.1f} {latest:.1f}\n")
-            figures.write(f"clock_insertion_WC {insertion:.1f}\n")
+            for corner in CORNERS:
+                figures.write(f"clock_insertion_{corner} {insertion[corner]:.1f}\n")
         figures.write(f"drc {drc}\n")
 
     clock = "no clock port"
@@ -142,7 +146,7 @@ def main():
         bc_range = values[("clock_latency", "BC")]
         clock = (
             f"clock {wc_range[0]:.0f} to {wc_range[1]:.0f} ps at WC and {bc_range[0]:.0f} to "
-            f"{bc_range[1]:.0f} ps at BC (assumed {args.assumed_latency:g})"
+            f"{bc_range[1]:.0f} ps at BC (assumed {assumed['WC']:g} and {assumed['BC']:g})"
         )
     summary = (
         f"{int(values['cells'])} cells, {int(values['macros'])} macros, "

@@ -17,19 +17,32 @@ rm -rf "$output"
 mkdir -p "$synth_dir" "$flow_dir" "$eq_dir/in"
 : > "$figures"
 
-# module, assumed clock latency and parameters of the unit
+# module, assumed clock latencies and parameters of the unit
 read -r -a row < <(awk -v unit="$unit" '$1 == unit' "$PNR_UNIT_TABLE")
-if [ ${#row[@]} -lt 3 ] || ! [[ ${row[2]} =~ ^[0-9]+$ ]]; then
-  echo "pnr: $unit: no row with a module and a latency in $PNR_UNIT_TABLE" >&2
+if [ ${#row[@]} -lt 4 ] || ! [[ ${row[2]} =~ ^[0-9]+$ ]] || ! [[ ${row[3]} =~ ^[0-9]+$ ]]; then
+  echo "pnr: $unit: no row with a module and a WC and BC latency in $PNR_UNIT_TABLE" >&2
   echo "result fail" > "$figures"
   exit 1
 fi
 module=${row[1]}
-export DMT_CLOCK_LATENCY=${row[2]}
+export DMT_CLOCK_LATENCY_WC=${row[2]}
+export DMT_CLOCK_LATENCY_BC=${row[3]}
 parameters=()
-for parameter in "${row[@]:3}"; do
+for parameter in "${row[@]:4}"; do
   parameters+=(-G "$parameter")
 done
+
+# port budgets of the paths across units, as direction:port:delay words
+budgets=()
+while read -r -a budget; do
+  if [ ${#budget[@]} -ne 4 ] || ! [[ ${budget[2]} =~ ^(input|output)$ ]] || ! [[ ${budget[3]} =~ ^-?[0-9]+$ ]]; then
+    echo "pnr: $unit: cannot read the row '${budget[*]}' of $PNR_PORT_TABLE" >&2
+    echo "result fail" > "$figures"
+    exit 1
+  fi
+  budgets+=("${budget[2]}:${budget[1]}:${budget[3]}")
+done < <(awk -v unit="$unit" '$1 == unit' "$PNR_PORT_TABLE")
+export DMT_PORT_BUDGETS="${budgets[*]}"
 
 note() {
   echo "$1 $2" >> "$figures"
@@ -94,7 +107,8 @@ layout() {
 
 check_layout() {
   python3 "$root/tools/pnr_check.py" --reports "$reports" --logs "$flow_dir/logs/asap7/dmt/base" \
-    --figures "$figures" --assumed-latency "$DMT_CLOCK_LATENCY" --latency-margin "$PNR_LATENCY_MARGIN"
+    --figures "$figures" --assumed-latency-wc "$DMT_CLOCK_LATENCY_WC" \
+    --assumed-latency-bc "$DMT_CLOCK_LATENCY_BC" --latency-margin "$PNR_LATENCY_MARGIN"
 }
 
 # The equivalence checker refuses inputs in its working folder and paths
@@ -145,16 +159,35 @@ else
     note rtl_tree modified
   fi
 fi
-note clock_latency_assumed "$DMT_CLOCK_LATENCY"
+note clock_latency_assumed_wc "$DMT_CLOCK_LATENCY_WC"
+note clock_latency_assumed_bc "$DMT_CLOCK_LATENCY_BC"
+note port_budgets "${#budgets[@]}"
 
 status=0
-if step synth synthesize; then
-  note synth_cells "$(awk '/ cells$/ {print $1; exit}' "$synth_dir/$module.stat")"
-else
+# every budget must name a port of the netlist
+missing_ports() {
+  local budget port
+  for budget in "${budgets[@]}"; do
+    port=${budget#*:}
+    port=${port%%:*}
+    if ! grep -Eq "^[[:space:]]*(input|output)[[:space:]]+(\[[^]]*\][[:space:]]*)?$port[[:space:]]*;" "$synth_dir/$module.v"; then
+      echo "pnr: $unit: the budget port $port is not a port of $module" >&2
+      return 1
+    fi
+  done
+  return 0
+}
+
+if ! step synth synthesize; then
   echo "pnr: $unit: synthesis failed, see $synth_dir/synth.log" >&2
   note result fail
   exit 1
 fi
+if ! missing_ports; then
+  note result fail
+  exit 1
+fi
+note synth_cells "$(awk '/ cells$/ {print $1; exit}' "$synth_dir/$module.stat")"
 
 if step flow layout; then
   step check check_layout || status=1

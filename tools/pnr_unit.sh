@@ -27,6 +27,8 @@ fi
 module=${row[1]}
 export DMT_CLOCK_LATENCY_WC=${row[2]}
 export DMT_CLOCK_LATENCY_BC=${row[3]}
+# the sign-off hook reads the nominal budgets from the source of the constraints
+export DMT_SDC_FILE=$root/$PNR_SDC
 parameters=()
 for parameter in "${row[@]:4}"; do
   parameters+=(-G "$parameter")

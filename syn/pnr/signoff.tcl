@@ -7,7 +7,7 @@ set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 # and the constraints are put back afterwards.
 # The stage reads the constraints as the flow wrote them, so the nominal hold
 # budgets are taken from the source file and the latencies from the unit's row.
-set source_file [open $::env(SDC_FILE) r]
+set source_file [open $::env(DMT_SDC_FILE) r]
 foreach line [split [read $source_file] "\n"] {
   regexp {^set (input_delay_min|output_delay_min) (-?[0-9.]+)\s*$} $line -> name value
   if { [info exists name] } {

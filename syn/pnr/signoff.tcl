@@ -26,17 +26,17 @@ if { [llength $clock_ports] > 0 } {
 }
 set data_outputs [all_outputs]
 
-proc time_unit_clock { latency input_min output_min } {
-  global data_inputs data_outputs
+proc time_unit_clock { latency inputs input_min outputs output_min } {
   set_clock_latency -source $latency [get_clocks clk_unit]
-  set_input_delay -min $input_min -clock clk_unit $data_inputs
-  set_output_delay -min $output_min -clock clk_unit $data_outputs
+  set_input_delay -min $input_min -clock clk_unit $inputs
+  set_output_delay -min $output_min -clock clk_unit $outputs
 }
 
 set port_report $::env(REPORTS_DIR)/6_port_paths.rpt
 file delete $port_report
 foreach corner $::env(CORNERS) {
-  time_unit_clock $::env(DMT_CLOCK_LATENCY_$corner) $input_delay_min $output_delay_min
+  time_unit_clock $::env(DMT_CLOCK_LATENCY_$corner) $data_inputs $input_delay_min \
+    $data_outputs $output_delay_min
   puts $signoff_file [format "setup_slack %s %.2f" $corner [sta::worst_slack -max -corner $corner]]
   puts $signoff_file [format "hold_slack %s %.2f" $corner [sta::worst_slack -min -corner $corner]]
   foreach delay {max min} {
@@ -50,8 +50,8 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -group_path_count 1 -fields {slew cap fanout} \
     > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
 }
-time_unit_clock $latency_wc [expr { $input_delay_min + $hold_shift }] \
-  [expr { $output_delay_min - $hold_shift }]
+time_unit_clock $latency_wc $data_inputs [expr { $input_delay_min + $hold_shift }] \
+  $data_outputs [expr { $output_delay_min - $hold_shift }]
 
 # clock insertion delay per corner
 # The rising-edge latency of the report less any source latency of clk, which

@@ -67,6 +67,22 @@ synth-unit:
 	@$(SYNTH_INSTANCES_CMD) --dir $(UNIT_DIR) --top $(UNIT) --log $(UNIT_DIR)/synth.log \
 	  | tee $(UNIT_DIR)/$(UNIT).by_instance
 
+# paths through one unit synthesized as in synth-unit; PATHS holds FROM:TO words
+# of port names, where an empty side stands for every register of the unit
+PATHS ?=
+PATHS_DIR ?= $(BUILD_DIR)/synth_paths/$(UNIT)
+
+.PHONY: synth-paths
+synth-paths:
+	@test -n '$(UNIT)' -a -n '$(PATHS)' || { echo "synth-paths: name the module and the paths, as in UNIT=dmt_csr PATHS=upd_csr_occupancy:" >&2; exit 1; }
+	@mkdir -p $(PATHS_DIR)
+	sed -e '/^current_design/d' $(SDC) > $(PATHS_DIR)/$(UNIT).sdc
+	$(SYNTH_ENV) SYNTH_TOP=$(UNIT) SYNTH_SDC=$(PATHS_DIR)/$(UNIT).sdc SYNTH_OUT_DIR=$(PATHS_DIR) \
+	  SYNTH_PARAMETERS='$(UNIT_PARAMETERS)' SYNTH_PATHS='$(PATHS)' gatesyn tools/synth_paths.tcl 2>&1 \
+	  | tee $(PATHS_DIR)/synth.log
+	@grep -h 'FLOW-04[0246]' $(PATHS_DIR)/synth.log || true
+	@cat $(PATHS_DIR)/$(UNIT).path_shares
+
 # tools that make ci needs, with their versions
 FLOW_CI_TOOLS = poppy gatesyn
 FLOW_CI_VERSIONS = poppy --version; gatesyn --version

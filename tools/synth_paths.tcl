@@ -37,11 +37,11 @@ read_sdc $env(SYNTH_SDC)
 synthesize
 report_results
 
-# names separated by commas, a bus name for all its bits
+# names separated by commas, a bus name for all its bits and name[index] for one
 proc port_list {names} {
   set ports {}
   foreach name [split $names ,] {
-    set found [get_ports -quiet $name]
+    set found [get_ports -quiet [string map {\[ \\[ \] \\]} $name]]
     if {[llength $found] == 0} {
       set found [get_ports -quiet "$name\[*\]"]
     }

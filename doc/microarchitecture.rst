@@ -705,105 +705,289 @@ registers and memories. The maintenance ready of the exact-match engines and
 ACL memories and the clear ready of the ACL memories leave their units from
 registers, so they no longer appear.
 
-The shares are those of ``make synth-unit UNIT=module`` for each unit, read
-from its endpoint report, which times with an ideal clock and before repair.
 The upstream share is the arrival at the output of the source unit. The
 feed-through share is the time from the input of the unit to its output. The
 downstream share is the time from the input of the destination unit to its
-register, setup included. Wires between units are not counted. A share is
-marked "not isolated" where another input or register is later at every
-register the path reaches, so that the report does not give it. A share
-marked "at most" is the latest path to that output or register, which comes
-from another input.
+register or macro pin, setup included. Wires between units are not counted.
+A block port is given the 400 ps of the block constraints. Every share is
+timed with an ideal clock and before repair, on the synthesis of
+``make synth-unit``. A bus takes one delay for all its bits, so the share of a
+bus port is that of its worst bit.
 
-====================================  =========================  ======================  =========================  ========
-unit, output and inputs               upstream ps                feed-through ps         downstream ps              sum ps
-====================================  =========================  ======================  =========================  ========
-``dmt_acl_update``,                   166 (bundle walk through   518, then at most 66    911 (bundle walk skid)     1,661
-``acl_upd_walk_ready`` from the       ``dmt_upd_status``)        in ``dmt_upd_status``
-walk
-``dmt_em_maint``,                     106 (exact-match ready),   at most 380, then at    911 (bundle walk skid)     at most
-``router_bundle_walk_ready`` from     127 (bundle walk)          most 66 in                                         1,484
-``em_upd_req_ready`` and the walk                                ``dmt_upd_status``
-``dmt_upd_status``,                   477 (route walk ready)     at most 66              911 (bundle walk skid)     1,454
-``upd_bundle_walk_ready`` from the
-three walk readies and the walk
-``dmt_upd_status``, walk valid of     127 (bundle walk)          39                      not isolated               not known
-the ACL and route units from the
-walk kind and valid
-``dmt_upd_status``, occupancy and     123 (exact-match           22                      not isolated               not known
-stash counts to ``dmt_csr``           occupancy)                                         (``dmt_csr``)
-``dmt_acl_control``,                  106 (sequencer slot)       112                     248 (masked key)           466
-``lookup_memory_start_s0`` from
-``seq_acl_lookup_valid``
-``dmt_acl_control``,                  98 (clear ready of a       532                     at most 256 (ready         at most
-``init_memory_done_next`` from        memory)                                            register)                  886
-``memory_init_ready``
-``dmt_acl_control``,                  443 (owner write),         at most 132             256 (ready register)       at most
-``layout_memory_owner_write`` from    147 (memory index)                                                            831
-the owner write and its memory
-``dmt_acl_control``,                  98 (owner register)        561                     at most 405 (mask          at most
-``layout_memory_owner_mask`` from                                                        register)                  1,064
-the owner's mask index
-``dmt_acl_control``,                  98 (stash mask register)   553                     not isolated               not known
-``layout_stash_mask_value`` from                                                         (``dmt_acl_stash``)
-``upd_acl_stash_mask``
-``dmt_acl_control``,                  104 (flag owner parity)    44                      not isolated               not known
-``lookup_stash_committed_s2`` from                                                       (``dmt_acl_stash``)
-``bundle_acl_flag_parity``
-``dmt_lpm_level`` (levels 0 to 7),    93 (walk of the level      at most 378             not isolated               not known
-``level_upd_req_ready`` from the      above), level 0 not                                (``dmt_lpm_cow``)
-walk and ``engine_level_clear``       isolated
-``dmt_lpm_result_table``,             93 (walk of level 7)       91                      not isolated               not known
-``lpm_upd_result_req_ready`` from                                                        (``dmt_lpm_cow``)
-the walk and the init flag
-``dmt_lpm_root_table``,               106 (root index            238                     not isolated               not known
-``lpm_upd_root`` from                 register)                                          (route walk)
-``upd_lpm_root_index``
-``dmt_bundle_ctrl``,                  100 (request register)     73                      not isolated               not known
-``bundle_upd_req_ready`` from                                                            (``dmt_upd_command``)
-``upd_bundle_req``
-``dmt_upd_command``, log index and    174 (log count)            22                      not isolated               not known
-log full from
-``bundle_upd_log_count``
-``dmt_upd_command``, log append and   370 (exact-match update    209                     427 (log write record)     1,006
-record from those of the three        state)
-update units
-``dmt_upd_command``, cancel and       366 (exact-match update    39                      not isolated               not known
-cancel index from those of the        state)
-update units
-``dmt_upd_command``,                  not isolated               27                      113 (read pointer)         not known
-``upd_cmdrx_ready`` from
-``init_done``
-``dmt_cmd_rx``,                       400 (block input           352                     400 (block output)         1,152
-``s_axis_cmd_tready`` from the        ``s_axis_cmd_tdata``),
-command beat, ``cpltx_cmdrx_room``    the others not isolated
-and ``upd_cmdrx_idle``
-``dmt_cmd_rx``,                       400 (block input)          475                     65 (commit stage)          940
-``cmdrx_bundle_commit_accept`` from
-the same inputs
-``dmt_lpm_update``,                   98 (flip and discard       447                     not isolated               not known
-``lpm_upd_releasing`` from the flip   registers)
-and discard
-``dmt_lpm_update``, root flip and     98 (flip and discard       23                      not isolated               not known
-root discard from the flip and        registers)                                         (``dmt_lpm_root_table``)
-discard
-``dmt_acl_memory``,                   ACL control and lookup     29 (read)               no reader                  none
-``memory_lookup_read_s2`` and         registers
-``memory_lookup_way_hit_s4``
-``dmt_acl_stash``,                    ACL control and lookup     646                     no reader                  none
-``stash_lookup_match_s2``             registers
-====================================  =========================  ======================  =========================  ========
+The first three rows come from the endpoint report of ``make synth-unit``.
+Every other figure was timed path by path with ``make synth-paths``, with an
+upstream share as ``PATHS=:OUTPUT`` on the source module, a feed-through share
+as ``PATHS=INPUT:OUTPUT`` on the module of the row and a downstream share as
+``PATHS=INPUT:`` on the destination module (for example ``make synth-paths
+UNIT=dmt_acl_memory PATHS=init_memory_done_next:``). The route levels were
+run one by one with ``UNIT_PARAMETERS='LEVEL=l NODES=n'``, 1,024 nodes for
+level 0 and 2,048 for the others, and a ``PATHS_DIR`` of their own.
 
-The figures come from ``make synth-unit`` on ``dmt_acl_update``,
-``dmt_acl_memory``, ``dmt_acl_control``, ``dmt_acl_stash``,
-``dmt_em_engine``, ``dmt_em_maint``, ``dmt_em_update``, ``dmt_upd_router``,
-``dmt_upd_status``, ``dmt_upd_command``, ``dmt_lpm_level`` with ``LEVEL=1
-NODES=2048``, ``dmt_lpm_root_table``, ``dmt_lpm_result_table``,
-``dmt_lpm_update``, ``dmt_bundle_ctrl``, ``dmt_cmd_rx``, ``dmt_sequencer``
-and ``dmt_csr``. The walk register of a level is timed on level 1 only. The
-outputs of the last two rows are read only by the bound checker of the ACL
-engine, so no register-to-register path of the block passes them.
+========================  ================================  ==========================  ======================  ==========================  ========
+unit                      output and inputs                 upstream ps                 feed-through ps         downstream ps               sum ps
+========================  ================================  ==========================  ======================  ==========================  ========
+``dmt_acl_update``        ``acl_upd_walk_ready`` from the   166 (bundle walk through    518, then at most 66    911 (bundle walk skid)      1,661
+                          walk                              ``dmt_upd_status``)         in ``dmt_upd_status``
+``dmt_em_maint``          ``router_bundle_walk_ready``      106 (exact-match ready),    at most 380, then at    911 (bundle walk skid)      at most
+                          from ``em_upd_req_ready`` and     127 (bundle walk)           most 66 in                                          1,484
+                          the walk                                                      ``dmt_upd_status``
+``dmt_upd_status``        ``upd_bundle_walk_ready`` from    477 (route walk ready)      at most 66              911 (bundle walk skid)      1,454
+                          the three walk readies and the
+                          walk
+``dmt_upd_status``        walk valid of the ACL and route   127 (walk valid), 104       26 (valid) and 39       980 (ACL router way         1,146 and
+                          units from the walk valid and     (walk kind)                 (kind) to the ACL       enables), 1,131 (route      1,291
+                          kind                                                          unit, 33 to the route   space counts)
+                                                                                        unit
+``dmt_upd_status``        occupancy and stash counts to     177 (exact-match            22                      326 and 335 (``dmt_csr``    at most
+                          ``dmt_csr`` and                   occupancy), 97                                      read data), 615             814
+                          ``dmt_upd_command``               (exact-match stash use),                            (``dmt_upd_command``
+                                                            124 (ACL occupancy), 155                            status)
+                                                            (route count)
+``dmt_acl_control``       ``lookup_memory_start_s0`` from   432 (sequencer lookup       112                     248 (masked key)            792
+                          ``seq_acl_lookup_valid``          valid, 106 on tables 1
+                                                            and 5)
+``dmt_acl_control``       ``init_memory_done_next`` from    98 (clear ready of a        532                     59 (maintenance ready)      689
+                          ``memory_init_ready``             memory)
+``dmt_acl_control``       ``layout_memory_owner_write``     380 (owner write), 147      92 and 132              301 (mask register)         773
+                          from the owner write and its      (memory index)
+                          memory
+``dmt_acl_control``       ``layout_memory_owner_mask``      133 (owner register)        560                     83 (mask register)          776
+                          from the owner's mask index
+``dmt_acl_control``       ``layout_stash_mask_value`` from  98 (stash mask register)    553                     71 (stash mask value)       722
+                          ``upd_acl_stash_mask``
+``dmt_acl_control``       ``lookup_stash_committed_s2``     104 (flag owner parity)     44                      62 (committed register)     210
+                          from ``bundle_acl_flag_parity``
+``dmt_lpm_level``         ``level_upd_req_ready`` of        103 to 107 (walk of the     115 to 283 (walk),      917 (copy step of           1,164 to
+                          levels 0 to 7 from the walk and   level above), 210 (root     152 to 378 (clear)      ``dmt_lpm_cow``)            1,447
+                          ``engine_level_clear``            walk, level 0), 152
+                                                            (clear)
+``dmt_lpm_result_table``  ``lpm_upd_result_req_ready``      106 (walk of level 7), 329  91 and 28               612 (copy issue step of     809 and
+                          from the walk and the init flag   (init flag)                                         ``dmt_lpm_cow``)            969
+``dmt_lpm_root_table``    ``lpm_upd_root`` from             112 (root index register)   238                     260 (route walk state)      610
+                          ``upd_lpm_root_index``
+``dmt_bundle_ctrl``       ``bundle_upd_req_ready`` from     100 (request register)      73                      316 (``dmt_upd_command``    489
+                          ``upd_bundle_req``                                                                    state)
+``dmt_upd_command``       log index and log full from       174 (log count)             22                      63 (ACL and route units),   259
+                          ``bundle_upd_log_count``                                                              62 (exact-match unit)
+``dmt_upd_command``       log append and record from        366 (exact-match), 419      209                     807 (log count, from the    1,454
+                          those of the three update units   (ACL), 439 (route)                                  append), 63 (log write
+                                                                                                                record)
+``dmt_upd_command``       cancel and cancel index from      363 (exact-match), 395      39                      697 (cancel flags, from     1,131
+                          those of the update units         (ACL)                                               the cancel), 588 (from
+                                                                                                                the index)
+``dmt_upd_command``       ``upd_cmdrx_ready`` from          93 (init done of            27                      155 (FIFO count)            275
+                          ``init_done``                     ``dmt_upd_status``)
+``dmt_cmd_rx``            ``s_axis_cmd_tready`` from the    400 (block input), 299      352, 105 and 106        400 (block output)          1,152
+                          command beat,                     (completion room), 198
+                          ``cpltx_cmdrx_room`` and          (update idle)
+                          ``upd_cmdrx_idle``
+``dmt_cmd_rx``            ``cmdrx_bundle_commit_accept``    400, 299 and 198            475, 228 and 229        91 (close pending)          966
+                          from the same inputs
+``dmt_lpm_update``        ``lpm_upd_releasing`` from the    98 (flip and discard        538                     456 (``dmt_upd_command``    1,092
+                          flip and discard                  registers)                                          status)
+``dmt_lpm_update``        root flip and root discard from   98 (flip and discard        23                      383 (flip) and 218          504
+                          the flip and discard              registers)                                          (discard), root dirty bits
+``dmt_acl_memory``        ``memory_lookup_read_s2`` and     ACL control and lookup      29 (read)               no reader                   none
+                          ``memory_lookup_way_hit_s4``      registers
+``dmt_acl_stash``         ``stash_lookup_match_s2``         ACL control and lookup      646                     no reader                   none
+                                                            registers
+========================  ================================  ==========================  ======================  ==========================  ========
+
+The sum of a row with several sources is that of its longest path. The walk
+register of a level is timed on each of the eight levels. The outputs of the
+last two rows are read only by the bound checker of the ACL engine, so no
+register-to-register path of the block passes them, and they need no budget.
+
+Port budgets
+~~~~~~~~~~~~
+
+Each unit border that a path crosses is given a wire allowance of 200 ps, and
+the wire between a block port and a unit counts as a border. A path whose
+shares leave less than 250 ps per border must be registered and gets no
+budget. For every other path, the slack
+
+S = 1,667 ps - (sum of the shares) - 200 ps x (borders)
+
+is split equally among the layout units of the path, so each unit's budget is
+its share plus S divided by the number of units, and the budgets and the wire
+allowances add up to exactly 1,667 ps. A block port is not a unit and keeps its
+400 ps. Budgets are whole picoseconds, and the remainder of the division goes
+1 ps each to the first units of the path.
+
+Each port of the path then gets a maximum delay:
+
+* the output of an upstream unit, 1,667 ps less the unit's budget,
+* the input of a feed-through unit, the sum of the budgets and wire allowances
+  before it,
+* the output of a feed-through unit, the sum of the wire allowances and
+  budgets after it,
+* the input of a downstream unit, 1,667 ps less the unit's budget.
+
+Where one port lies on several paths, the largest delay wins. Every other port
+keeps the flat 400 ps, and the minimum delays are not changed. The delays are
+listed in ``syn/pnr/ports.txt``, one row per port under the path that sets it.
+A bus port takes the delay of its tightest path for every bit. Note that a
+delay under 400 ps loosens the port, which happens where an upstream unit has
+much room (the walk inputs of ``dmt_upd_status`` and the walk input of level
+2).
+
+The shares were taken under the flat port delays. Synthesis trades spare time
+for area, so a share with room under the flat delays may come out shorter
+once its port carries the budget. No run was made with the budgets in place.
+
+The walk ready paths of the first three rows are to be registered, so they
+are left out of the budgets. The table gives the budgets of every other path,
+as upstream, feed-through and downstream, with the feed-through unit named
+alone. Paths that differ only in the input of the feed-through unit are
+given once.
+
+================  =====  =================  ==================================================================
+shares ps         S ps   budgets ps         path
+================  =====  =================  ==================================================================
+127 / 26 / 980    134    172 / 71 / 1,024   ``dmt_bundle_ctrl`` ``bundle_upd_walk_valid``, ``dmt_upd_status``,
+                                            ``dmt_acl_update`` ``upd_acl_walk_valid``
+104 / 39 / 980    144    152 / 87 / 1,028   ``dmt_bundle_ctrl`` ``bundle_upd_walk_write``, ``dmt_upd_status``,
+                                            ``dmt_acl_update`` ``upd_acl_walk_valid``
+177 / 22 / 326    742    425 / 269 / 573    ``dmt_em_maint`` ``router_occupancy``, ``dmt_upd_status``,
+                                            ``dmt_csr`` ``upd_csr_occupancy``
+177 / 22 / 615    453    328 / 173 / 766    ``dmt_em_maint`` ``router_occupancy``, ``dmt_upd_status``,
+                                            ``dmt_upd_command`` ``upd_command_occupancy``
+124 / 22 / 326    795    389 / 287 / 591    ``dmt_acl_update`` ``acl_upd_occupancy``, ``dmt_upd_status``,
+                                            ``dmt_csr`` ``upd_csr_occupancy``
+124 / 22 / 615    506    293 / 191 / 783    ``dmt_acl_update`` ``acl_upd_occupancy``, ``dmt_upd_status``,
+                                            ``dmt_upd_command`` ``upd_command_occupancy``
+155 / 22 / 326    764    410 / 277 / 580    ``dmt_lpm_update`` ``lpm_upd_route_count``, ``dmt_upd_status``,
+                                            ``dmt_csr`` ``upd_csr_occupancy``
+155 / 22 / 615    475    314 / 180 / 773    ``dmt_lpm_update`` ``lpm_upd_route_count``, ``dmt_upd_status``,
+                                            ``dmt_upd_command`` ``upd_command_occupancy``
+97 / 22 / 335     813    368 / 293 / 606    ``dmt_em_maint`` ``router_stash_used``, ``dmt_upd_status``,
+                                            ``dmt_csr`` ``upd_csr_stash_used``
+432 / 112 / 248   475    591 / 270 / 406    ``dmt_sequencer`` ``seq_engine_lookup_valid``,
+                                            ``dmt_acl_control``, ``dmt_acl_memory`` ``lookup_memory_start_s0``
+98 / 532 / 59     578    291 / 725 / 251    ``dmt_acl_memory`` ``memory_init_ready``, ``dmt_acl_control``,
+                                            ``dmt_acl_memory`` ``init_memory_done_next``
+380 / 92 / 301    494    545 / 257 / 465    ``dmt_acl_update`` ``upd_acl_owner_write``, ``dmt_acl_control``,
+                                            ``dmt_acl_memory`` ``layout_memory_owner_write``
+147 / 132 / 301   687    376 / 361 / 530    ``dmt_acl_update`` ``upd_acl_owner_memory``, ``dmt_acl_control``,
+                                            ``dmt_acl_memory`` ``layout_memory_owner_write``
+133 / 560 / 83    491    297 / 724 / 246    ``dmt_acl_update`` ``upd_acl_owner``, ``dmt_acl_control``,
+                                            ``dmt_acl_memory`` ``layout_memory_owner_mask``
+98 / 553 / 71     545    280 / 735 / 252    ``dmt_acl_update`` ``upd_acl_stash_mask``, ``dmt_acl_control``,
+                                            ``dmt_acl_stash`` ``layout_stash_mask_value``
+104 / 44 / 62     1,057  457 / 396 / 414    ``dmt_bundle_ctrl`` ``bundle_flag_parity``, ``dmt_acl_control``,
+                                            ``dmt_acl_stash`` ``lookup_stash_committed_s2``
+103 / 144 / 917   103    138 / 178 / 951    ``dmt_lpm_level_1`` ``level_downstream_walk_c3``,
+                                            ``dmt_lpm_level_2``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+106 / 91 / 612    458    259 / 244 / 764    ``dmt_lpm_level_7`` ``level_downstream_walk_c3``,
+                                            ``dmt_lpm_result_table``, ``dmt_lpm_update``
+                                            ``lpm_upd_result_req_ready``
+329 / 28 / 612    298    429 / 127 / 711    ``dmt_lpm_root_table`` ``root_engine_init_done``,
+                                            ``dmt_lpm_result_table``, ``dmt_lpm_update``
+                                            ``lpm_upd_result_req_ready``
+112 / 238 / 260   657    331 / 457 / 479    ``dmt_lpm_update`` ``upd_lpm_root_index``, ``dmt_lpm_root_table``,
+                                            ``dmt_lpm_update`` ``lpm_upd_root``
+100 / 73 / 316    778    360 / 332 / 575    ``dmt_upd_command`` ``upd_bundle_req``, ``dmt_bundle_ctrl``,
+                                            ``dmt_upd_command`` ``bundle_upd_req_ready``
+174 / 22 / 63     1,008  510 / 358 / 399    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
+                                            ``dmt_acl_update`` ``upd_acl_log_full``
+174 / 22 / 63     1,008  510 / 358 / 399    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
+                                            ``dmt_acl_update`` ``upd_acl_log_index``
+174 / 22 / 63     1,008  510 / 358 / 399    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
+                                            ``dmt_lpm_update`` ``upd_lpm_log_full``
+174 / 22 / 62     1,009  511 / 358 / 398    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
+                                            ``dmt_em_maint`` ``command_emupd_log_index``
+366 / 209 / 63    629    576 / 419 / 272    ``dmt_em_maint`` ``emupd_command_log_record``,
+                                            ``dmt_upd_command``, ``dmt_bundle_ctrl`` ``upd_bundle_log_record``
+419 / 209 / 63    576    611 / 401 / 255    ``dmt_acl_update`` ``acl_upd_log_record``, ``dmt_upd_command``,
+                                            ``dmt_bundle_ctrl`` ``upd_bundle_log_record``
+439 / 208 / 63    557    625 / 394 / 248    ``dmt_lpm_update`` ``lpm_upd_log_record``, ``dmt_upd_command``,
+                                            ``dmt_bundle_ctrl`` ``upd_bundle_log_record``
+363 / 39 / 697    168    419 / 95 / 753     ``dmt_em_maint`` ``emupd_command_cancel``, ``dmt_upd_command``,
+                                            ``dmt_bundle_ctrl`` ``upd_bundle_cancel``
+363 / 39 / 588    277    456 / 131 / 680    ``dmt_em_maint`` ``emupd_command_cancel_index``,
+                                            ``dmt_upd_command``, ``dmt_bundle_ctrl``
+                                            ``upd_bundle_cancel_index``
+395 / 39 / 697    136    441 / 84 / 742     ``dmt_acl_update`` ``acl_upd_cancel``, ``dmt_upd_command``,
+                                            ``dmt_bundle_ctrl`` ``upd_bundle_cancel``
+395 / 39 / 588    245    477 / 121 / 669    ``dmt_acl_update`` ``acl_upd_cancel_index``, ``dmt_upd_command``,
+                                            ``dmt_bundle_ctrl`` ``upd_bundle_cancel_index``
+93 / 27 / 155     992    424 / 358 / 485    ``dmt_upd_status`` ``upd_csr_init_done``, ``dmt_upd_command``,
+                                            ``dmt_cmd_rx`` ``upd_cmdrx_ready``
+400 / 352 / 400   115    400 / 467 / 400    block input, ``dmt_cmd_rx``, block output
+299 / 105 / 400   463    531 / 336 / 400    ``dmt_cpl_tx`` ``cpltx_cmdrx_room``, ``dmt_cmd_rx``, block output
+198 / 106 / 400   563    480 / 387 / 400    ``dmt_upd_command`` ``upd_cmdrx_idle``, ``dmt_cmd_rx``, block
+                                            output
+400 / 475 / 91    301    400 / 626 / 241    block input, ``dmt_cmd_rx``, ``dmt_bundle_ctrl``
+                                            ``cmdrx_bundle_commit_accept``
+299 / 228 / 91    649    516 / 444 / 307    ``dmt_cpl_tx`` ``cpltx_cmdrx_room``, ``dmt_cmd_rx``,
+                                            ``dmt_bundle_ctrl`` ``cmdrx_bundle_commit_accept``
+198 / 229 / 91    749    448 / 479 / 340    ``dmt_upd_command`` ``upd_cmdrx_idle``, ``dmt_cmd_rx``,
+                                            ``dmt_bundle_ctrl`` ``cmdrx_bundle_commit_accept``
+98 / 538 / 456    175    157 / 596 / 514    ``dmt_bundle_ctrl`` ``bundle_lpm_flip``, ``dmt_lpm_update``,
+                                            ``dmt_upd_command`` ``lpmupd_command_releasing``
+98 / 538 / 456    175    157 / 596 / 514    ``dmt_bundle_ctrl`` ``bundle_lpm_discard``, ``dmt_lpm_update``,
+                                            ``dmt_upd_command`` ``lpmupd_command_releasing``
+98 / 23 / 383     763    353 / 277 / 637    ``dmt_bundle_ctrl`` ``bundle_lpm_flip``, ``dmt_lpm_update``,
+                                            ``dmt_lpm_root_table`` ``upd_lpm_root_flip``
+98 / 23 / 218     928    408 / 332 / 527    ``dmt_bundle_ctrl`` ``bundle_lpm_flip``, ``dmt_lpm_update``,
+                                            ``dmt_lpm_root_table`` ``upd_lpm_root_discard``
+98 / 23 / 383     763    353 / 277 / 637    ``dmt_bundle_ctrl`` ``bundle_lpm_discard``, ``dmt_lpm_update``,
+                                            ``dmt_lpm_root_table`` ``upd_lpm_root_flip``
+98 / 23 / 218     928    408 / 332 / 527    ``dmt_bundle_ctrl`` ``bundle_lpm_discard``, ``dmt_lpm_update``,
+                                            ``dmt_lpm_root_table`` ``upd_lpm_root_discard``
+================  =====  =================  ==================================================================
+
+These paths leave less than 250 ps per border and must be registered. They
+have no budget, and their ports keep 400 ps unless another path sets them.
+The route walk valid reaches the space counts of the route update unit, the
+ready of every route level reaches the copy steps of ``dmt_lpm_cow`` (917 ps
+on the worst bit, so only the walk path of level 2 passes), and the log append
+reaches the log count of the bundle controller through a fan-out of 239.
+
+================  ======  ==========  ==================================================================
+shares ps         sum ps  per border  path
+================  ======  ==========  ==================================================================
+127 / 33 / 1,131  1,291   188         ``dmt_bundle_ctrl`` ``bundle_upd_walk_valid``, ``dmt_upd_status``,
+                                      ``dmt_lpm_update`` ``upd_lpm_walk_valid``
+104 / 33 / 1,131  1,268   199.5       ``dmt_bundle_ctrl`` ``bundle_upd_walk_write``, ``dmt_upd_status``,
+                                      ``dmt_lpm_update`` ``upd_lpm_walk_valid``
+210 / 115 / 917   1,242   212.5       ``dmt_lpm_root_table`` ``root_level_walk_s2``,
+                                      ``dmt_lpm_level_0``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+152 / 152 / 917   1,221   223         ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_0``,
+                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+105 / 283 / 917   1,305   181         ``dmt_lpm_level_0`` ``level_downstream_walk_c3``,
+                                      ``dmt_lpm_level_1``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+152 / 378 / 917   1,447   110         ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_1``,
+                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+152 / 157 / 917   1,226   220.5       ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_2``,
+                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+107 / 268 / 917   1,292   187.5       ``dmt_lpm_level_2`` ``level_downstream_walk_c3``,
+                                      ``dmt_lpm_level_3``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+152 / 361 / 917   1,430   118.5       ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_3``,
+                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+104 / 269 / 917   1,290   188.5       ``dmt_lpm_level_3`` ``level_downstream_walk_c3``,
+                                      ``dmt_lpm_level_4``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+152 / 364 / 917   1,433   117         ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_4``,
+                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+103 / 260 / 917   1,280   193.5       ``dmt_lpm_level_4`` ``level_downstream_walk_c3``,
+                                      ``dmt_lpm_level_5``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+152 / 354 / 917   1,423   122         ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_5``,
+                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+107 / 261 / 917   1,285   191         ``dmt_lpm_level_5`` ``level_downstream_walk_c3``,
+                                      ``dmt_lpm_level_6``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+152 / 353 / 917   1,422   122.5       ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_6``,
+                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+103 / 271 / 917   1,291   188         ``dmt_lpm_level_6`` ``level_downstream_walk_c3``,
+                                      ``dmt_lpm_level_7``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+152 / 365 / 917   1,434   116.5       ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_7``,
+                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
+366 / 209 / 807   1,382   142.5       ``dmt_em_maint`` ``emupd_command_log_append``,
+                                      ``dmt_upd_command``, ``dmt_bundle_ctrl`` ``upd_bundle_log_append``
+419 / 209 / 807   1,435   116         ``dmt_acl_update`` ``acl_upd_log_append``, ``dmt_upd_command``,
+                                      ``dmt_bundle_ctrl`` ``upd_bundle_log_append``
+439 / 208 / 807   1,454   106.5       ``dmt_lpm_update`` ``lpm_upd_log_append``, ``dmt_upd_command``,
+                                      ``dmt_bundle_ctrl`` ``upd_bundle_log_append``
+================  ======  ==========  ==================================================================
 
 The ACL router takes a walk write only into an empty memory register while
 no write of its table is held, so the ACL walk ready no longer depends on the

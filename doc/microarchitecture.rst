@@ -836,10 +836,10 @@ for area, so a share with room under the flat delays may come out shorter
 once its port carries the budget. No run was made with the budgets in place.
 
 The walk ready paths of the first three rows are to be registered, so they
-are left out of the budgets. The table gives the budgets of every other path,
-as upstream, feed-through and downstream, with the feed-through unit named
-alone. Paths that differ only in the input of the feed-through unit are
-given once.
+are left out of the budgets. The table gives the budgets of every other path
+that keeps 250 ps per border, as upstream, feed-through and downstream, with
+the feed-through unit named alone. Paths that differ only in the input of the
+feed-through unit are given once.
 
 ================  =====  =================  ==================================================================
 shares ps         S ps   budgets ps         path
@@ -943,6 +943,13 @@ The route walk valid reaches the space counts of the route update unit, the
 ready of every route level reaches the copy steps of ``dmt_lpm_cow`` (917 ps
 on the worst bit, so only the walk path of level 2 passes), and the log append
 reaches the log count of the bundle controller through a fan-out of 239.
+
+Timed bit by bit, the copy steps behind ``lpm_upd_node_req_ready`` take
+905 ps for level 0, 652 ps for level 1, 917 ps for level 2 and 603 to 616 ps
+for levels 3 to 7. With a delay for each bit, every path of levels 3 to 7 and
+the walk path of level 1 would pass, and both paths of level 0 and the clear
+paths of levels 1 and 2 would still fail. The port table gives one delay for a
+whole bus, so it cannot hold these.
 
 ================  ======  ==========  ==================================================================
 shares ps         sum ps  per border  path

@@ -64,8 +64,11 @@ proc worst_register_end {from_ports} {
   set worst {}
   set worst_slack {}
   foreach line [split $ends "\n"] {
-    if {![regexp {^Endpoint (\S+), slack ([-0-9.]+)} $line -> end slack]} {
+    if {[string trim $line] eq "" || $line eq "no path is found"} {
       continue
+    }
+    if {![regexp {^Endpoint (\S+), slack ([-0-9.]+)} $line -> end slack]} {
+      error "endpoint line not read: $line"
     }
     if {[string first / $end] < 0} {
       continue

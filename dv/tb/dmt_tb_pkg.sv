@@ -25,5 +25,6 @@ package dmt_tb_pkg;
   `include "dmt_tb_tests_stash.svh"
   `include "dmt_tb_tests_pressure.svh"
   `include "dmt_tb_tests_cuckoo.svh"
+  `include "dmt_tb_tests_walk_mix.svh"
 
 endpackage

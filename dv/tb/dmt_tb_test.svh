@@ -87,7 +87,8 @@ class dmt_test;
       "fill": return 4_000_000;
       "generation_wrap": return 20_000_000;
       "route_exhaust": return 4_000_000;
-      "random_traffic", "full_rate", "failed_bundles", "replacement_bound", "commit_timing":
+      "random_traffic", "full_rate", "failed_bundles", "replacement_bound", "commit_timing",
+          "walk_mix":
       return 1_500_000;
       default: return 800_000;
     endcase
@@ -132,6 +133,7 @@ class dmt_test;
       "acl_stash_full": test_acl_stash_full();
       "route_pressure": test_route_pressure();
       "cuckoo_path": test_cuckoo_path();
+      "walk_mix": test_walk_mix();
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -664,4 +666,5 @@ class dmt_test;
   extern task test_route_pressure();
   extern function key_t key_in_buckets(int bucket_0, int bucket_1);
   extern task test_cuckoo_path();
+  extern task test_walk_mix();
 endclass

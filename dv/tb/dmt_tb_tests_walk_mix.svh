@@ -66,6 +66,7 @@ class dmt_walk_tests;
   bit protected_ids[string];
   bit stalls;
   bit stalling;
+  bit stall_request;
   longint stalled_cycles;
 
   // the bundle's new set as the commands are queued, before any of them completes
@@ -235,11 +236,12 @@ class dmt_walk_tests;
              model.store[1].count(), model.store[5].count(), model.store[3].count());
   endtask
 
-  // completion stream held off for stretches, and pulsed between them
+  // the completion stream is held off for stretches and pulsed between them. A closing
+  // command cuts the pulsed stretch short, so that every walk meets a stall however short.
   task stall();
     while (stalling) begin
-      int low = $urandom_range(20, 500);
-      int high = $urandom_range(10, 300);
+      int low = $urandom_range(20, 300);
+      int high = $urandom_range(10, 200);
       test.host.ready_hold_low = 1'b1;
       for (int i = 0; i < low && stalling; i++) begin
         test.cycles(1);
@@ -247,7 +249,8 @@ class dmt_walk_tests;
       end
       test.host.ready_hold_low = 1'b0;
       test.host.ready_percent  = $urandom_range(30, 100);
-      for (int i = 0; i < high && stalling; i++) test.cycles(1);
+      for (int i = 0; i < high && stalling && !stall_request; i++) test.cycles(1);
+      stall_request = 1'b0;
     end
     test.host.ready_hold_low = 1'b0;
     test.host.ready_percent  = 100;
@@ -516,6 +519,7 @@ class dmt_walk_tests;
     while (!bundle.closing.accepted && !bundle.closing.lost && test.env.cycle < limit)
       test.cycles(1);
     bundle.stalled_at_closing = stalled_cycles;
+    stall_request = stalls;
     at = test.env.cycle + 8;
     step = (2 * bundle.logged + 400) / (bundle.probes.size() + 1);
     if (step < 4) step = 4;

@@ -4,7 +4,12 @@
 module dmt_lpm_update
   import dmt_pkg::*;
   import dmt_lpm_pkg::*;
-(
+#(
+    // managed part of each table, a power of two no larger than the default
+    parameter int unsigned LEVEL0_NODES = LPM_LEVEL0_NODES,
+    parameter int unsigned LEVEL_NODES  = LPM_LEVEL_NODES,
+    parameter int unsigned RESULTS      = LPM_RESULTS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -504,11 +509,15 @@ module dmt_lpm_update
   end
 
   for (genvar m = 0; m < MEMORIES; m++) begin : g_memory
-    localparam int unsigned LEAVES = (m == RESULT_MEMORY) ? LPM_RESULTS :
-        (m == 0) ? LPM_LEVEL0_NODES : LPM_LEVEL_NODES;
-    localparam int unsigned ORDER_MAX = (m == RESULT_MEMORY) ? LPM_RESULT_ORDER_MAX :
+    localparam int unsigned LEAVES = (m == RESULT_MEMORY) ? RESULTS :
+        (m == 0) ? LEVEL0_NODES : LEVEL_NODES;
+    localparam int unsigned ORDER_LIMIT = (m == RESULT_MEMORY) ? LPM_RESULT_ORDER_MAX :
         (m == 0) ? LPM_LEVEL0_ORDER_MAX : LPM_NODE_ORDER_MAX;
     localparam int unsigned ADDRESS_W = $clog2(LEAVES);
+
+    // A reduced table drops the orders whose block is larger than the table.
+    // The plan can still ask for them, and the allocator then fails the request.
+    localparam int unsigned ORDER_MAX = (ORDER_LIMIT < ADDRESS_W) ? ORDER_LIMIT : ADDRESS_W;
 
     logic [ADDRESS_W-1:0] base;
     logic [ADDRESS_W-1:0] allocated_base;

@@ -3,6 +3,7 @@ module dmt_lpm_space
 #(
     parameter int unsigned LEAVES = 2048,
     parameter int unsigned ORDER_MAX = 8,
+    parameter int unsigned ORDER_LIMIT = ORDER_MAX,
     parameter bit RESERVE = 1'b1,
     localparam int unsigned ADDRESS_W = $clog2(LEAVES)
 ) (
@@ -92,6 +93,7 @@ module dmt_lpm_space
   base_t reserve_base_q;
   logic fallback_q;
   logic can_fallback;
+  logic order_fits;
 
   lpm_slot_e [ORDERS-1:0] slot_q;
   base_t [ORDERS-1:0] slot_base_q;
@@ -124,6 +126,10 @@ module dmt_lpm_space
   logic scan_free;
   lpm_order_t scan_order;
   logic idle_free;
+
+  // A reduced table can be asked for a block larger than itself. The request
+  // is refused here because the allocator only takes orders it holds.
+  assign order_fits = ORDER_MAX >= ORDER_LIMIT || int'(update_space_order) <= int'(ORDER_MAX);
 
   // a delete that cannot have its new block uses the reserve block of the
   // array's present order, trimmed to its lower half when the array shrinks
@@ -162,7 +168,7 @@ module dmt_lpm_space
             array_taken_q   <= 1'b0;
             reserve_taken_q <= 1'b0;
             fallback_q      <= 1'b0;
-            state_q         <= update_space_allocate ? OP_ARRAY : OP_SETTLED;
+            state_q         <= (update_space_allocate && order_fits) ? OP_ARRAY : OP_SETTLED;
           end
         end
         OP_ARRAY: begin

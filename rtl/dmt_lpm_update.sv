@@ -516,7 +516,7 @@ module dmt_lpm_update
     localparam int unsigned ADDRESS_W = $clog2(LEAVES);
 
     // A reduced table drops the orders whose block is larger than the table.
-    // The plan can still ask for them, and the allocator then fails the request.
+    // The plan can still ask for them, and the space then fails the request.
     localparam int unsigned ORDER_MAX = (ORDER_LIMIT < ADDRESS_W) ? ORDER_LIMIT : ADDRESS_W;
 
     logic [ADDRESS_W-1:0] base;
@@ -524,9 +524,10 @@ module dmt_lpm_update
     logic [ADDRESS_W-1:0] free_base;
 
     dmt_lpm_space #(
-        .LEAVES   (LEAVES),
-        .ORDER_MAX(ORDER_MAX),
-        .RESERVE  (m != 0)
+        .LEAVES     (LEAVES),
+        .ORDER_MAX  (ORDER_MAX),
+        .ORDER_LIMIT(ORDER_LIMIT),
+        .RESERVE    (m != 0)
     ) u_space (
         .clk                           (clk),
         .rst_n                         (rst_n),

@@ -42,7 +42,9 @@ module dmt_lpm_engine
 );
 
   lpm_walk_t [          LPM_LEVELS:0] level_walk;
+  logic      [          LPM_LEVELS:0] level_read_next;
   logic                               level_clear;
+  logic                               level_clear_next;
   logic      [LPM_NODE_ADDRESS_W-1:0] clear_address;
 
   // clear and roots, the key stage and the root read
@@ -54,8 +56,10 @@ module dmt_lpm_engine
       .kb_lpm_key              (kb_lpm_key),
       .bundle_lpm_flag_parity  (bundle_lpm_flag_parity),
       .root_level_walk_s2      (level_walk[0]),
+      .root_level_read_next    (level_read_next[0]),
       .root_engine_init_done   (lpm_init_done),
       .root_level_clear        (level_clear),
+      .root_level_clear_next   (level_clear_next),
       .root_level_clear_address(clear_address),
       .upd_lpm_root_index      (upd_lpm_root_index),
       .lpm_upd_root            (lpm_upd_root),
@@ -77,9 +81,12 @@ module dmt_lpm_engine
         .clk                       (clk),
         .rst_n                     (rst_n),
         .engine_level_clear        (level_clear),
+        .engine_level_clear_next   (level_clear_next),
         .engine_level_clear_address(clear_address[ADDRESS_W-1:0]),
         .upstream_level_walk_c0    (level_walk[level]),
         .level_downstream_walk_c3  (level_walk[level+1]),
+        .upstream_level_read_next  (level_read_next[level]),
+        .level_downstream_read_next(level_read_next[level+1]),
         .upd_level_req_valid       (upd_lpm_node_req_valid[level]),
         .level_upd_req_ready       (lpm_upd_node_req_ready[level]),
         .upd_level_req             (upd_lpm_node_req[level]),
@@ -93,7 +100,9 @@ module dmt_lpm_engine
       .clk                     (clk),
       .rst_n                   (rst_n),
       .root_result_init_done   (lpm_init_done),
+      .root_result_clear_next  (level_clear_next),
       .level_result_walk_s26   (level_walk[LPM_LEVELS]),
+      .level_result_read_next  (level_read_next[LPM_LEVELS]),
       .lpm_seq_hit             (lpm_seq_hit),
       .lpm_seq_action          (lpm_seq_action),
       .upd_lpm_result_req_valid(upd_lpm_result_req_valid),

@@ -11,11 +11,16 @@ module dmt_lpm_level
 
     // memory clear after reset
     input logic                 engine_level_clear,
+    input logic                 engine_level_clear_next,
     input logic [ADDRESS_W-1:0] engine_level_clear_address,
 
     // lookup, in at the read issue stage and out three cycles later
     input  lpm_walk_t upstream_level_walk_c0,
     output lpm_walk_t level_downstream_walk_c3,
+
+    // a walk of the next cycle that may read, here and in the memory below
+    input  logic upstream_level_read_next,
+    output logic level_downstream_read_next,
 
     // maintenance port
     input  logic          upd_level_req_valid,
@@ -75,7 +80,11 @@ module dmt_lpm_level
   logic                [         ADDRESS_W-1:0] maint_arb_address;
   logic                [      NODE_STORE_W-1:0] maint_arb_write_data;
   logic                [      NODE_STORE_W-1:0] request_store;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                         arb_maint_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         maint_ready_q;
 
   lpm_node_t                                    node_c2;
   logic                [        LPM_STRIDE-1:0] key_byte_c2;
@@ -154,14 +163,26 @@ module dmt_lpm_level
       maint_arb_address    = engine_level_clear_address;
       maint_arb_write_data = '0;
     end else begin
-      maint_arb_valid      = upd_level_req_valid;
+      maint_arb_valid      = upd_level_req_valid && maint_ready_q;
       maint_arb_write      = upd_level_req.write;
       maint_arb_address    = ADDRESS_W'(upd_level_req.address);
       maint_arb_write_data = request_store;
     end
   end
 
-  assign level_upd_req_ready = !engine_level_clear && arb_maint_ready;
+  // The ready leaves the unit from a register, set from the clear and the
+  // walk of the next cycle. Whether that walk reads here depends on the node
+  // of the level above, which comes too late, so ready is also low for a walk
+  // that ended there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_ready_q <= 1'b0;
+    end else begin
+      maint_ready_q <= !engine_level_clear_next && !upstream_level_read_next;
+    end
+  end
+
+  assign level_upd_req_ready = maint_ready_q;
 
   dmt_slot_arbiter #(
       .ADDRESS_W  (ADDRESS_W),
@@ -322,6 +343,14 @@ module dmt_lpm_level
       walk_next_c2.result_base = node_c2.result_base;
       walk_next_c2.result_rank = result_rank_c2;
     end
+  end
+
+  // a read below needs a read or a match here, so it is known before the node
+  if (HAS_CHILDREN) begin : g_node_below
+    assign level_downstream_read_next = valid_c2 && carry_c2.read &&
+        (carry_c2.ipv6 || LEVEL + 1 < LPM_IPV4_LEVELS);
+  end else begin : g_result_below
+    assign level_downstream_read_next = valid_c2 && (carry_c2.read || carry_c2.best_valid);
   end
 
   // a walk that read no node hands on zeros, so no unread data travels

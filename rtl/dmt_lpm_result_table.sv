@@ -6,12 +6,14 @@ module dmt_lpm_result_table
     input logic rst_n,
 
     input logic root_result_init_done,
+    input logic root_result_clear_next,
 
     // lookup
     // the last level hands on no child, only its match and the best one
     /* verilator lint_off UNUSEDSIGNAL */
     input  lpm_walk_t level_result_walk_s26,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      level_result_read_next,
     output logic      lpm_seq_hit,
     output action_t   lpm_seq_action,
 
@@ -27,7 +29,11 @@ module dmt_lpm_result_table
   logic                               hit_s26;
   lpm_result_address_t                result_index_s26;
   logic                               hit_s27;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                               result_arb_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               result_ready_q;
   logic                               result_ram_request;
   logic                               result_ram_write;
   lpm_result_address_t                result_ram_address;
@@ -59,7 +65,7 @@ module dmt_lpm_result_table
       .init_arb_clear       (!root_result_init_done),
       .lookup_arb_read      (hit_s26),
       .lookup_arb_address   (result_index_s26),
-      .maint_arb_valid      (upd_lpm_result_req_valid && root_result_init_done),
+      .maint_arb_valid      (upd_lpm_result_req_valid && result_ready_q),
       .arb_maint_ready      (result_arb_ready),
       .maint_arb_write      (upd_lpm_result_req.write),
       .maint_arb_address    (upd_lpm_result_req.address),
@@ -73,7 +79,18 @@ module dmt_lpm_result_table
       .arb_ram_write_data   (result_ram_write_data)
   );
 
-  assign lpm_upd_result_req_ready = root_result_init_done && result_arb_ready;
+  // Ready is registered from the clear and the walk of the next cycle. It is
+  // also low for a walk that read a node of the last level and misses, because
+  // that match is found too late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_ready_q <= 1'b0;
+    end else begin
+      result_ready_q <= !root_result_clear_next && !level_result_read_next;
+    end
+  end
+
+  assign lpm_upd_result_req_ready = result_ready_q;
 
   dmt_ram_sp #(
       .DEPTH (LPM_RESULTS),

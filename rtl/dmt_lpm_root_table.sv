@@ -14,10 +14,12 @@ module dmt_lpm_root_table
     input  logic      [KEY_W-1:0] kb_lpm_key,
     input  logic                  bundle_lpm_flag_parity,
     output lpm_walk_t             root_level_walk_s2,
+    output logic                  root_level_read_next,
 
     // memory clear
     output logic               root_engine_init_done,
     output logic               root_level_clear,
+    output logic               root_level_clear_next,
     output logic [CLEAR_W-1:0] root_level_clear_address,
 
     // roots
@@ -103,6 +105,7 @@ module dmt_lpm_root_table
 
   assign root_engine_init_done    = init_done;
   assign root_level_clear         = !init_done;
+  assign root_level_clear_next    = !init_done && clear_address != CLEAR_W'(LPM_LEVEL_NODES - 1);
   assign root_level_clear_address = clear_address;
 
   // key stage
@@ -160,6 +163,9 @@ module dmt_lpm_root_table
   end
 
   assign root_level_walk_s2 = walk_s2;
+
+  // level 0 sets its maintenance ready from this, one cycle before its read issue
+  assign root_level_read_next = lookup_valid_s1 && root_open_s1;
 
   // Root port. The lookup reads in its key stage and owns that cycle. The
   // clear writes zero pointers in both lanes of every root before the table

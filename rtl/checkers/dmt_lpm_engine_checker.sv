@@ -25,7 +25,11 @@ module dmt_lpm_engine_checker
     // verilator lint_off UNUSEDSIGNAL
     input lpm_walk_t [LPM_LEVELS:0] level_walk,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                     hit_s26
+    input logic                     hit_s26,
+
+    // readies of the slot arbiters behind the registered ones
+    input logic [LPM_LEVELS-1:0] level_arb_ready,
+    input logic                  result_arb_ready
 );
 
   localparam int unsigned FAMILY_BIT = 8;
@@ -95,7 +99,39 @@ module dmt_lpm_engine_checker
 
     a_maintenance_not_in_lookup_cycle :
     assert property (read |-> !lpm_upd_node_req_ready[level]);
+
+    // registered ready
+    a_ready_within_arbiter :
+    assert property (lpm_upd_node_req_ready[level] |-> level_arb_ready[level]);
+
+    a_ready_without_walk :
+    assert property (lpm_init_done && !level_walk[level].valid |-> lpm_upd_node_req_ready[level]);
+
+    a_ready_every_other_cycle :
+    assert property (lpm_init_done && !lpm_upd_node_req_ready[level] |=>
+                     lpm_upd_node_req_ready[level]);
+
+    if (level >= LPM_IPV4_LEVELS) begin : g_ipv4_free
+      a_ready_beside_ipv4 :
+      assert property (lpm_init_done && !(level_walk[level].valid && level_walk[level].ipv6) |->
+                       lpm_upd_node_req_ready[level]);
+    end
+
+    c_ready_low_without_read :
+    cover property (lpm_init_done && level_walk[level].valid && !level_walk[level].read);
   end
+
+  a_result_maintenance_not_in_lookup_cycle :
+  assert property (hit_s26 |-> !lpm_upd_result_req_ready);
+
+  a_result_ready_within_arbiter :
+  assert property (lpm_upd_result_req_ready |-> result_arb_ready);
+
+  a_result_ready_without_walk :
+  assert property (lpm_init_done && !level_walk[LPM_LEVELS].valid |-> lpm_upd_result_req_ready);
+
+  a_result_ready_every_other_cycle :
+  assert property (lpm_init_done && !lpm_upd_result_req_ready |=> lpm_upd_result_req_ready);
 
   // verilator lint_on TICKCOUNT
 
@@ -118,5 +154,16 @@ bind dmt_lpm_engine dmt_lpm_engine_checker u_dmt_lpm_engine_checker (
     .upd_lpm_root_write      (upd_lpm_root_write),
     .lpm_init_done           (lpm_init_done),
     .level_walk              (level_walk),
-    .hit_s26                 (u_result.hit_s26)
+    .hit_s26                 (u_result.hit_s26),
+    .level_arb_ready         ({
+      g_level[7].u_level.arb_maint_ready,
+      g_level[6].u_level.arb_maint_ready,
+      g_level[5].u_level.arb_maint_ready,
+      g_level[4].u_level.arb_maint_ready,
+      g_level[3].u_level.arb_maint_ready,
+      g_level[2].u_level.arb_maint_ready,
+      g_level[1].u_level.arb_maint_ready,
+      g_level[0].u_level.arb_maint_ready
+    }),
+    .result_arb_ready        (u_result.result_arb_ready)
 );

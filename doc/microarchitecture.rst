@@ -381,10 +381,10 @@ Maintenance and root ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The sub-unit drives the engine through these signals. Node requests carry
-``lpm_node_req_t`` and result requests ``lpm_result_req_t``, and each level
-and the result memory answers like an exact-match bank (ready when the lookup
-does not use the cycle and the clear has ended, read data exactly
-``MAINT_READ_CYCLES`` after the accepted read).
+``lpm_node_req_t`` and result requests ``lpm_result_req_t``. As at an
+exact-match bank, a request is taken in a cycle in which its valid and ready
+are both high, and read data follows exactly ``MAINT_READ_CYCLES`` after the
+accepted read.
 
 ==============================  =====  ===================================================
 signal (engine side)            dir    meaning
@@ -406,6 +406,31 @@ upd_lpm_root_pending            in     the pending pointer written
 upd_lpm_root_flip               in     every dirty root: active := pending, clean
 upd_lpm_root_discard            in     every root: clean
 ==============================  =====  ===================================================
+
+The ready of each level and of the result memory is driven from a register,
+which is set one cycle ahead from the clear and from the walk that will reach
+the memory. The engine passes these signals for it:
+
+==========================  ===============================  ===========================================
+signal                      from and to                      high in the cycle before
+==========================  ===============================  ===========================================
+root_level_clear_next       root table to every level and    a cycle of the clear
+                            the result memory
+root_level_read_next        root table to level 0            a lookup walk reaches level 0 after the
+                                                             clear
+level_downstream_read_next  level l to level l+1             a walk that read a node of level l reaches
+                                                             level l+1 (IPv6 only past level 3)
+level_downstream_read_next  level 7 to the result memory     a walk that read a node of level 7 or holds
+                                                             a best match reaches the result memory
+==========================  ===============================  ===========================================
+
+Whether a walk reads a level depends on the node of the level above, and
+whether it reads a result depends on the match of level 7. Both arrive too
+late for the register, so ready is also low for a walk that could read but
+does not. Ready is high in every cycle after the clear in which no walk
+reaches the memory, and an IPv4 walk never lowers it at levels 4 to 7.
+Because lookups come at most every second cycle, ready is high in at least
+every second cycle once the clear has ended.
 
 The root RAM has one port. The lookup owns its key stage cycle, and the
 engine reads the root named by ``upd_lpm_root_index`` in the free cycles.

@@ -121,13 +121,13 @@ lint:
 test:
 	@mkdir -p $(BUILD_DIR)/test
 	$(PYTHON) dv/run_tests.py --tests $(TESTS_LIST) --known $(KNOWN_FAILURES) \
-	  --sim '$(SIM_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
+	  --sim '$(SIM_CMD)' --sim-alone '$(SIM_ALONE_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
 	  --build $(BUILD_DIR)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(TESTS),--only $(TESTS))
 
 capacity:
 	@mkdir -p $(BUILD_DIR)/capacity
 	$(PYTHON) dv/run_tests.py --tests $(CAPACITY_LIST) --known $(KNOWN_FAILURES) \
-	  --sim '$(SIM_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
+	  --sim '$(SIM_CMD)' --sim-alone '$(SIM_ALONE_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
 	  --build $(BUILD_DIR)/capacity --jobs $(JOBS) --timeout $(CAPACITY_TIMEOUT) $(if $(TESTS),--only $(TESTS))
 
 elab:
@@ -139,13 +139,13 @@ elab:
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
 	$(PYTHON) dv/mutants/run.py --table $(MUTANTS_TABLE) --state ci \
-	  --sim '$(SIM_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
+	  --sim '$(SIM_CMD)' --sim-alone '$(SIM_ALONE_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
 	  --build $(BUILD_DIR)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 faults:
 	@mkdir -p $(BUILD_DIR)/faults
 	$(PYTHON) dv/mutants/faults.py --table $(FAULTS_TABLE) $(if $(FAULTS),--names $(FAULTS)) \
-	  --sim '$(SIM_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
+	  --sim '$(SIM_CMD)' --sim-alone '$(SIM_ALONE_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
 	  --build $(BUILD_DIR)/faults --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(filter off,$(FAULT_CHECKERS)),--unbound)
 

@@ -2,10 +2,21 @@
 """Run the tests of dv/tests.list in parallel and judge each one from its log.
 
 A row is "name top filelist seed [plusargs...]".  The simulator command is a
-template (--sim or SIM_CMD) with the fields {top}, {filelist}, {seed} and
-{name}; the words {options} and {plusargs} stand for several words.  A row with
-+random_state=MODULE adds the words of --random-state (or SIM_RANDOM_STATE).
-The runner adds +test=NAME and +seed=SEED where the row gives none.
+template (--sim or SIM_CMD) with the fields {top}, {filelist}, {seed}, {name}
+and {cache}; the words {options} and {plusargs} stand for several words.  A row
+with +random_state=MODULE adds the words of --random-state (or
+SIM_RANDOM_STATE).  The runner adds +test=NAME and +seed=SEED where the row
+gives none.
+
+Where the template has {cache}, the rows of one design (top, file list and the
+words of --random-state) share one compile.  The first row of the design runs
+before the others, in an empty folder that the simulator fills with its
+compiled design.  Every other row of the design then runs on its own copy of
+that folder, because a run may write to it.  The folders are emptied when the
+runner starts, so each design is compiled once a run.  A design of one row
+runs with --sim-alone (or SIM_ALONE_CMD) where it is given, a template for a
+compile that no other row reads.  With --apart every row is a design of its
+own.
 
 The testbench prints "TEST STARTED <test>" first and ends with "TEST PASSED
 <test>" or "TEST FAILED <test> [reason]", where <test> is the value of +test.
@@ -23,11 +34,14 @@ Outcomes:
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 RESULT_RE = re.compile(r"^\s*TEST (STARTED|PASSED|FAILED)\b\s*(\S*)")
@@ -84,7 +98,7 @@ def plusarg_value(plusargs, key):
     return None
 
 
-def build_command(row, sim_template, random_template):
+def build_command(row, sim_template, random_template, cache=None):
     plusargs = list(row["plusargs"])
     test = plusarg_value(plusargs, "test")
     if test is None:
@@ -104,6 +118,10 @@ def build_command(row, sim_template, random_template):
     fields = {"top": row["top"], "filelist": row["filelist"],
               "seed": row["seed"], "name": row["name"]}
     words = shlex.split(sim_template)
+    if any("{cache}" in word for word in words):
+        if cache is None:
+            raise ListError(f"{row['name']}: the simulator template has {{cache}} but no folder is given")
+        fields["cache"] = cache
     if options and "{options}" not in words:
         raise ListError(f"{row['name']}: the simulator template has no {{options}}")
     command = []
@@ -157,10 +175,10 @@ def judge(log_text, test, returncode, timed_out):
     return "no-result", "unrecognised result line"
 
 
-def run_one(row, args, log_dir):
+def run_one(row, args, log_dir, cache=None, template=None):
     log_path = os.path.join(log_dir, f"{row['name']}.log")
     try:
-        command, test = build_command(row, args.sim, args.random_state)
+        command, test = build_command(row, template or args.sim, args.random_state, cache)
     except (ListError, KeyError, IndexError, ValueError) as error:
         with open(log_path, "w", encoding="utf-8") as log:
             log.write(f"runner: {error}\n")
@@ -200,12 +218,90 @@ def run_one(row, args, log_dir):
     return row, status, detail, elapsed, log_path
 
 
+def design_groups(rows, random_template, apart=False):
+    """Rows by design, in list order; a row in a random start state is a design of its own."""
+    if apart:
+        return [[row] for row in rows]
+    groups = {}
+    for row in rows:
+        module = plusarg_value(row["plusargs"], "random_state")
+        options = (module, row["seed"]) if module is not None and random_template else None
+        groups.setdefault((row["top"], row["filelist"], options), []).append(row)
+    return list(groups.values())
+
+
+def run_rows(rows, args, log_dir):
+    """Run every row, JOBS at a time, and yield each result as it comes."""
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        if "{cache}" not in args.sim:
+            futures = [pool.submit(run_one, row, args, log_dir) for row in rows]
+            for future in concurrent.futures.as_completed(futures):
+                yield future.result()
+            return
+
+        designs = os.path.abspath(os.path.join(args.build, "designs"))
+        shutil.rmtree(designs, ignore_errors=True)
+        os.makedirs(designs)
+        done = queue.Queue()
+        lock = threading.Lock()
+
+        def guarded(row, cache, template=None):
+            try:
+                return run_one(row, args, log_dir, cache, template)
+            except Exception as error:  # a lost row would stall the queue
+                return row, "no-result", f"runner: {error!r}", 0.0, os.path.join(
+                    log_dir, f"{row['name']}.log")
+
+        def run_design(number, group):
+            folder = os.path.join(designs, str(number))
+            try:
+                os.makedirs(folder)
+            except OSError as error:
+                for row in group:
+                    done.put((row, "no-build", f"runner: cannot make {folder}: {error}", 0.0,
+                              os.path.join(log_dir, f"{row['name']}.log")))
+                return
+            alone = args.sim_alone if len(group) == 1 else None
+            done.put(guarded(group[0], folder, alone))
+            left = [len(group) - 1]
+
+            def run_copy(row):
+                copy = f"{folder}.{row['name']}"
+                try:
+                    shutil.copytree(folder, copy, symlinks=True)
+                    done.put(guarded(row, copy))
+                except OSError as error:
+                    done.put((row, "no-build", f"runner: cannot copy the compiled design: {error}",
+                              0.0, os.path.join(log_dir, f"{row['name']}.log")))
+                finally:
+                    shutil.rmtree(copy, ignore_errors=True)
+                    with lock:
+                        left[0] -= 1
+                        if left[0] == 0:
+                            shutil.rmtree(folder, ignore_errors=True)
+
+            if len(group) == 1:
+                shutil.rmtree(folder, ignore_errors=True)
+            for row in group[1:]:
+                pool.submit(run_copy, row)
+
+        for number, group in enumerate(design_groups(rows, args.random_state, args.apart)):
+            pool.submit(run_design, number, group)
+        for _ in rows:
+            yield done.get()
+        shutil.rmtree(designs, ignore_errors=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--tests", default="dv/tests.list")
     parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--sim", default=os.environ.get("SIM_CMD"))
+    parser.add_argument("--sim-alone", default=os.environ.get("SIM_ALONE_CMD"),
+                        help="simulator command for a design of one row")
     parser.add_argument("--random-state", default=os.environ.get("SIM_RANDOM_STATE"))
+    parser.add_argument("--apart", action="store_true",
+                        help="compile every row on its own, so that its time includes a compile")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--root", default=".", help="folder the simulator runs in")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -243,18 +339,15 @@ def main():
     log_dir = os.path.abspath(os.path.join(args.build, "logs"))
     os.makedirs(log_dir, exist_ok=True)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, row, args, log_dir) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, status, detail, elapsed, log_path = future.result()
-            results[row["name"]] = (status, detail, elapsed, log_path)
-            mark = status.upper()
-            if row["name"] in known:
-                mark += " (known failure)" if status != "pass" else " (listed as known failure)"
-            line = f"{mark:<28} {row['name']:<32} {elapsed:7.1f} s"
-            if status != "pass":
-                line += f"  {detail}  log: {os.path.relpath(log_path)}"
-            print(line, flush=True)
+    for row, status, detail, elapsed, log_path in run_rows(rows, args, log_dir):
+        results[row["name"]] = (status, detail, elapsed, log_path)
+        mark = status.upper()
+        if row["name"] in known:
+            mark += " (known failure)" if status != "pass" else " (listed as known failure)"
+        line = f"{mark:<28} {row['name']:<32} {elapsed:7.1f} s"
+        if status != "pass":
+            line += f"  {detail}  log: {os.path.relpath(log_path)}"
+        print(line, flush=True)
 
     with open(os.path.join(args.build, "results.tsv"), "w", encoding="utf-8") as table:
         table.write("name\tstatus\tknown\tseconds\tlog\tdetail\n")

@@ -114,6 +114,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/faults.tsv")
     parser.add_argument("--names", nargs="*", default=[], help="plant only these faults")
     parser.add_argument("--sim", default=os.environ.get("SIM_CMD"))
+    parser.add_argument("--sim-alone", default=os.environ.get("SIM_ALONE_CMD"))
     parser.add_argument("--random-state", default=os.environ.get("SIM_RANDOM_STATE"))
     parser.add_argument("--build", default="build/faults")
     parser.add_argument("--root", default=".")
@@ -156,7 +157,7 @@ def main():
     baseline_dir = os.path.join(os.path.abspath(args.build), "baseline")
     source, _ = prepare(root, baseline_dir, args.build, [], args.unbound)
     baseline = run.run_tests(source, os.path.join(baseline_dir, "run"), tests, args, args.jobs,
-                             args.timeout)
+                             args.timeout, apart=True)
     limits = {}
     for test in tests:
         status, detail, log, seconds = baseline.get(test, ("missing", "no result", "", 0))

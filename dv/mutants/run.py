@@ -104,7 +104,7 @@ def listed_tests(root):
     return names
 
 
-def run_tests(source, build, tests, args, jobs, timeout):
+def run_tests(source, build, tests, args, jobs, timeout, apart=False):
     os.makedirs(build, exist_ok=True)
     table = os.path.join(build, "results.tsv")
     if os.path.exists(table):
@@ -114,6 +114,10 @@ def run_tests(source, build, tests, args, jobs, timeout):
                "--jobs", str(jobs), "--timeout", str(timeout), "--only", *tests]
     if args.random_state:
         command += ["--random-state", args.random_state]
+    if getattr(args, "sim_alone", None):
+        command += ["--sim-alone", args.sim_alone]
+    if apart:
+        command.append("--apart")
     with open(os.path.join(build, "runner.log"), "w", encoding="utf-8") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                        check=False)
@@ -155,6 +159,7 @@ def main():
     parser.add_argument("--state", default="ci", help="run the rows in this state")
     parser.add_argument("--ids", nargs="*", default=[], help="run these rows whatever their state")
     parser.add_argument("--sim", default=os.environ.get("SIM_CMD"))
+    parser.add_argument("--sim-alone", default=os.environ.get("SIM_ALONE_CMD"))
     parser.add_argument("--random-state", default=os.environ.get("SIM_RANDOM_STATE"))
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--root", default=".")
@@ -231,8 +236,9 @@ def main():
     tests = sorted({row["test"] for row in ready})
     baseline_dir = os.path.join(os.path.abspath(args.build), "baseline")
     copy_tree(root, os.path.join(baseline_dir, "src"), args.build)
+    # each test compiles on its own, as its mutants will, because its time sets their limit
     baseline = run_tests(os.path.join(baseline_dir, "src"), os.path.join(baseline_dir, "run"),
-                         tests, args, args.jobs, args.timeout) if tests else {}
+                         tests, args, args.jobs, args.timeout, apart=True) if tests else {}
     limits = {}
     for test in tests:
         status, detail, log, seconds = baseline.get(test, ("missing", "not in dv/tests.list", "", 0))

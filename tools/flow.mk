@@ -1,7 +1,13 @@
 # simulator
 # dv/run_tests.py fills in the fields of one test. One thread a run keeps a seed
-# repeatable, and the runner already runs one test per core.
-SIM_CMD = poppy sim --threads 1 -f {filelist} --top {top} --seed {seed} {options} {plusargs}
+# repeatable, and the runner already runs one test per core. The first row of a
+# design compiles into {cache}, and the other rows of that design start from a
+# copy of it. A design of one row compiles with one build thread, which costs no
+# more processor time but leaves too little in the cache for other rows.
+SIM_CMD = poppy sim --threads 1 --cache {cache} -f {filelist} --top {top} --seed {seed} \
+	{options} {plusargs}
+SIM_ALONE_CMD = poppy sim --threads 1 --build-threads 1 -f {filelist} --top {top} --seed {seed} \
+	{options} {plusargs}
 SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {module}
 
 # synthesis lint

@@ -172,6 +172,7 @@ missing_ports() {
   for budget in "${budgets[@]}"; do
     port=${budget#*:}
     port=${port%%:*}
+    port=${port%%\[*}
     if ! grep -Eq "^[[:space:]]*(input|output)[[:space:]]+(\[[^]]*\][[:space:]]*)?$port[[:space:]]*;" "$synth_dir/$module.v"; then
       echo "pnr: $unit: the budget port $port is not a port of $module" >&2
       return 1

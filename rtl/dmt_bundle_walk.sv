@@ -28,26 +28,48 @@ module dmt_bundle_walk
 
   localparam int unsigned OUTSTANDING_W = $clog2(SKID_DEPTH + 1);
 
-  logic                            busy_q;
-  logic                            rollback_q;
-  logic                            issue_q;
-  logic        [  LOG_INDEX_W-1:0] index_q;
-  logic        [  LOG_INDEX_W-1:0] last_index_q;
-  logic                            issue;
+  typedef struct packed {
+    record_kind_e                kind;
+    logic [1:0]                  em_table;
+    logic                        in_stash;
+    logic                        bank;
+    logic [EM_BUCKET_W_MAX-1:0]  bucket;
+    logic [EM_STASH_INDEX_W-1:0] slot;
+  } walk_header_t;
 
-  logic                            read_valid_q;
-  logic                            record_valid_q;
-  logic                            record_skip;
-  logic                            push;
-  logic                            drop;
-  logic                            pop;
-  walk_write_t                     record_write;
+  logic                             busy_q;
+  logic                             rollback_q;
+  logic                             issue_q;
+  logic         [  LOG_INDEX_W-1:0] index_q;
+  logic         [  LOG_INDEX_W-1:0] last_index_q;
+  logic                             issue;
 
-  logic        [OUTSTANDING_W-1:0] outstanding_q;
-  logic        [   SKID_DEPTH-1:0] skid_valid_q;
-  logic        [   SKID_DEPTH-1:0] skid_kept;
-  logic        [   SKID_DEPTH-1:0] skid_load;
-  walk_write_t [   SKID_DEPTH-1:0] skid_write_q;
+  logic                             read_valid_q;
+  logic                             record_valid_q;
+  logic                             record_skip;
+  logic                             push;
+  logic                             drop;
+  logic                             pop;
+  walk_write_t                      record_write;
+
+  logic         [OUTSTANDING_W-1:0] outstanding_q;
+  logic         [OUTSTANDING_W-1:0] outstanding_kept;
+  logic         [OUTSTANDING_W-1:0] outstanding_taken;
+  logic         [OUTSTANDING_W-1:0] held_q;
+  logic         [OUTSTANDING_W-1:0] held_kept;
+  logic         [OUTSTANDING_W-1:0] held_taken;
+  logic                             head_valid_q;
+  logic                             held_any;
+  logic         [   SKID_DEPTH-1:0] head_q;
+  logic         [   SKID_DEPTH-1:0] second;
+  logic         [   SKID_DEPTH-1:0] tail_q;
+  walk_write_t  [   SKID_DEPTH-1:0] skid_write_q;
+  walk_header_t                     record_header;
+  walk_header_t                     second_header;
+  walk_header_t                     header_kept;
+  walk_header_t                     header_taken;
+  walk_header_t                     head_header_q;
+  em_entry_t                        head_entry;
 
   // The sweep makes an added entry active and a deleted one empty, the
   // rollback the opposite. An acl rule passes bit for bit because its fields
@@ -140,65 +162,112 @@ module dmt_bundle_walk
   end
 
   // cancelled records and records without a write take no slot
-  assign record_skip  = log_walk_cancel || log_walk_record.kind == RECORD_NONE;
-  assign record_write = walk_write_of(log_walk_record, rollback_q);
-  assign push         = record_valid_q && !record_skip;
-  assign drop         = record_valid_q && record_skip;
-  assign pop          = skid_valid_q[0] && upd_walk_ready;
+  assign record_skip       = log_walk_cancel || log_walk_record.kind == RECORD_NONE;
+  assign record_write      = walk_write_of(log_walk_record, rollback_q);
+  assign push              = record_valid_q && !record_skip;
+  assign drop              = record_valid_q && record_skip;
+  assign pop               = held_any && upd_walk_ready;
+
+  // One-hot ring. A push writes the tail entry alone, since the outstanding
+  // count keeps it free, and the ready of the update engine only chooses
+  // between two next values of the narrow flops, never the wide entries.
+  // head_valid_q drives only the port, which keeps the port valid off the
+  // loaded held_any net.
+  assign held_any          = held_q != '0;
+  assign outstanding_kept  = outstanding_q + OUTSTANDING_W'(issue) - OUTSTANDING_W'(drop);
+  assign outstanding_taken = outstanding_kept - OUTSTANDING_W'(held_any);
+  assign held_kept         = held_q + OUTSTANDING_W'(push);
+  assign held_taken        = held_kept - OUTSTANDING_W'(held_any);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
-    end else if (issue || pop || drop) begin
-      outstanding_q <= outstanding_q + OUTSTANDING_W'(issue) - OUTSTANDING_W'(pop) -
-          OUTSTANDING_W'(drop);
+      held_q        <= '0;
+      head_valid_q  <= 1'b0;
+    end else if (upd_walk_ready) begin
+      outstanding_q <= outstanding_taken;
+      held_q        <= held_taken;
+      head_valid_q  <= held_taken != '0;
+    end else begin
+      outstanding_q <= outstanding_kept;
+      held_q        <= held_kept;
+      head_valid_q  <= held_kept != '0;
     end
   end
 
-  // Skid buffer with its head in entry 0, so the port is driven straight
-  // from flops. A pop shifts every entry down by one and a push fills the
-  // first free entry after the shift.
-  assign skid_kept = pop ? skid_valid_q >> 1 : skid_valid_q;
+  assign second = {head_q[SKID_DEPTH-2:0], head_q[SKID_DEPTH-1]};
 
-  always_comb begin
-    for (int i = 0; i < SKID_DEPTH; i++) begin
-      skid_load[i] = push && !skid_kept[i] && (i == 0 || skid_kept[i-1]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= SKID_DEPTH'(1);
+    end else if (pop) begin
+      head_q <= second;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skid_valid_q <= '0;
-    end else if (push || pop) begin
-      skid_valid_q <= skid_kept | skid_load;
+      tail_q <= SKID_DEPTH'(1);
+    end else if (push) begin
+      tail_q <= {tail_q[SKID_DEPTH-2:0], tail_q[SKID_DEPTH-1]};
     end
   end
 
   for (genvar i = 0; i < SKID_DEPTH; i++) begin : g_skid
-    if (i < SKID_DEPTH - 1) begin : g_shift
-      always_ff @(posedge clk) begin
-        if (skid_load[i]) begin
-          skid_write_q[i] <= record_write;
-        end else if (pop) begin
-          skid_write_q[i] <= skid_write_q[i+1];
-        end
-      end
-    end else begin : g_tail
-      always_ff @(posedge clk) begin
-        if (skid_load[i]) begin
-          skid_write_q[i] <= record_write;
-        end
+    always_ff @(posedge clk) begin
+      if (push && tail_q[i]) begin
+        skid_write_q[i] <= record_write;
       end
     end
   end
 
-  assign walk_upd_valid = skid_valid_q[0];
-  assign walk_upd_write = skid_write_q[0];
+  // head header
+  assign record_header = record_write[$bits(walk_write_t)-1:$bits(em_entry_t)];
+
+  always_comb begin
+    second_header = '0;
+    for (int i = 0; i < SKID_DEPTH; i++) begin
+      if (second[i]) begin
+        second_header = skid_write_q[i][$bits(walk_write_t)-1:$bits(em_entry_t)];
+      end
+    end
+  end
+
+  assign header_kept  = held_any ? head_header_q : record_header;
+  assign header_taken = held_q > OUTSTANDING_W'(1) ? second_header : record_header;
+
+  always_ff @(posedge clk) begin
+    if (upd_walk_ready) begin
+      head_header_q <= header_taken;
+    end else begin
+      head_header_q <= header_kept;
+    end
+  end
+
+  // head entry
+  always_comb begin
+    head_entry = '0;
+    for (int i = 0; i < SKID_DEPTH; i++) begin
+      head_entry = head_entry | (skid_write_q[i].entry & {$bits(em_entry_t) {head_q[i]}});
+    end
+  end
+
+  // port
+  always_comb begin
+    walk_upd_write.kind     = head_header_q.kind;
+    walk_upd_write.em_table = head_header_q.em_table;
+    walk_upd_write.in_stash = head_header_q.in_stash;
+    walk_upd_write.bank     = head_header_q.bank;
+    walk_upd_write.bucket   = head_header_q.bucket;
+    walk_upd_write.slot     = head_header_q.slot;
+    walk_upd_write.entry    = head_entry;
+  end
+
+  assign walk_upd_valid    = head_valid_q;
   assign walk_upd_rollback = rollback_q;
 
   // done once every record is read and every write taken
   assign walk_ctrl_busy = busy_q;
-  assign walk_ctrl_done = busy_q && !issue_q && !read_valid_q && !record_valid_q &&
-      skid_valid_q == '0;
+  assign walk_ctrl_done = busy_q && !issue_q && !read_valid_q && !record_valid_q && held_q == '0;
 
 endmodule

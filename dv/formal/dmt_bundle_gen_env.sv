@@ -215,7 +215,7 @@ module dmt_bundle_gen_env
   assign sweep_late = u_driver.u_ctrl.state_q != BUNDLE_SWEEP || since_commit >= SINCE_W'(DRAIN_CYCLES);
   assign walk_owned = (u_driver.u_ctrl.u_walk.busy_q ||
       !(u_driver.u_ctrl.u_walk.issue_q || u_driver.u_ctrl.u_walk.read_valid_q || u_driver.u_ctrl.u_walk.record_valid_q ||
-        u_driver.u_ctrl.u_walk.skid_valid_q != '0)) &&
+        u_driver.u_ctrl.u_walk.held_q != '0)) &&
       (!u_driver.u_ctrl.u_walk.busy_q ||
        (u_driver.u_ctrl.u_walk.rollback_q ?
         (u_driver.u_ctrl.state_q == BUNDLE_ROLLBACK || u_driver.u_ctrl.state_q == BUNDLE_FAILED) :

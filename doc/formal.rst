@@ -293,6 +293,34 @@ block, a free that merges with its buddy, a free in the cycle of a done
 pulse, frees back to back, a request of ``ORDER_MAX`` granted after every
 block was freed, and a refusal while enough leaves are free.
 
+Bundle walk ring
+~~~~~~~~~~~~~~~~
+
+The ``walk`` task of the bundle_gen proof holds the bundle walk
+(``dmt_bundle_walk``) alone in ``dmt_bundle_walk_formal``. The harness plays
+the log, which returns a free record and cancel bit two cycles after each
+read. The walk count (at most 1,024), the direction and the ready of the update
+engine are free as well. The harness keeps the expected writes of the records
+taken, in log order, and asserts the following:
+
+* every read is of the next log index, and no read passes the walk count.
+* the records in flight and held never outnumber the entries of the ring.
+* the port is valid only while an expected write is held, and then shows the
+  oldest one with the walk's direction.
+* a write and its valid stay unchanged while the write is not taken.
+* the walk ends only after every record was read and every write taken.
+
+An expected write holds the header fields, the action and the low 16 bits of
+the key. Every bit of an entry takes the same path through the ring, and with
+all 336 key bits the induction step had not finished after five minutes, with
+Yices or with Bitwuzla. For the induction step the harness also states that
+the walk's busy, index, last index, issue, outstanding and held registers, its
+ring pointers and the held ring entries agree with the harness. The task is a
+k-induction at depth 3 with smtbmc on Bitwuzla. The ``walk_cover`` task reaches a full ring, a pop and a push
+with one write held, and the end of a walk of more records than the ring
+holds. Beside one simulation, the ``walk`` task passed in 71 s and the
+``walk_cover`` task in 13 s.
+
 Planted faults
 --------------
 
@@ -351,6 +379,10 @@ drains the allocator in turns of 2,000 cycles, and most of its frees name a
 block the shadow holds. A run must count at least 2,000 grants and 20 each
 of grants that split, grants of order 6 into an empty allocator, refusals
 while enough leaves are free, merging frees and frees back to back.
+
+The walk ring harness has no twin of its own. The bound checker of the walk
+(``dmt_bundle_walk_checker``) keeps a shadow queue of the writes and asserts
+their order, their count and the held port in every test that runs a walk.
 
 The unit checkers carry the same property in a form the top-level tests can
 run, without a shadow rule set:

@@ -47,6 +47,14 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# dmt_acl_update: 95,273 port bits need 2,625 um of perimeter on two layer pairs (M4 and M5 take
+# 21,880 places on 1,056 um), so its die is sized by its pins at 6%
+ifeq ($(DMT_UNIT),dmt_acl_update)
+export CORE_UTILIZATION = 6
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
 # dmt_reset_sync: its two registers give a core too narrow for the power straps (PDN-0185)
 ifeq ($(DMT_UNIT),dmt_reset_sync)
 export CORE_UTILIZATION =

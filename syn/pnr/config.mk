@@ -55,6 +55,15 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# dmt_lpm_result_table: the macro placer spread the 24 result macros over a die of 455 um, and
+# the lookup address fan-out to them missed setup by 1,468 ps, so they are placed in two rows
+ifeq ($(DMT_UNIT),dmt_lpm_result_table)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 330 440
+export CORE_AREA = 2 2 328 438
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/result_macros.tcl
+endif
+
 # dmt_reset_sync: its two registers give a core too narrow for the power straps (PDN-0185)
 ifeq ($(DMT_UNIT),dmt_reset_sync)
 export CORE_UTILIZATION =

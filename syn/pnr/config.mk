@@ -55,13 +55,26 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
-# dmt_lpm_result_table: the macro placer spread the 24 result macros over a die of 455 um, and
-# the lookup address fan-out to them missed setup by 1,468 ps, so they are placed in two rows
+# Macro rows (macro_rows.tcl) on a die sized for them, for units whose macros the macro placer
+# spread over a large die:
+# dmt_lpm_result_table: the lookup address fan-out to 24 macros over a die of 455 um missed
+# setup by 1,468 ps
 ifeq ($(DMT_UNIT),dmt_lpm_result_table)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 330 440
 export CORE_AREA = 2 2 328 438
-export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/result_macros.tcl
+export DMT_MACRO_ROWS = 2
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macro_rows.tcl
+endif
+
+# dmt_em_engine_t4: on a die of 491,210 um2 at 40% its lookup key reached the stash compare
+# 541 ps late
+ifeq ($(DMT_UNIT),dmt_em_engine_t4)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 390 850
+export CORE_AREA = 2 2 388 848
+export DMT_MACRO_ROWS = 4
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macro_rows.tcl
 endif
 
 # dmt_reset_sync: its two registers give a core too narrow for the power straps (PDN-0185)

@@ -24,6 +24,7 @@ module dmt_bundle_ctrl
     input  miss_policy_t                      upd_bundle_policy,
     output logic                              bundle_upd_walk_valid,
     input  logic                              upd_bundle_walk_ready,
+    input  logic                              upd_bundle_walk_held,
     output walk_write_t                       bundle_upd_walk_write,
     output logic                              bundle_walk_is_rollback,
 
@@ -328,6 +329,7 @@ module dmt_bundle_ctrl
       .log_walk_cancel   (log_walk_cancel),
       .walk_upd_valid    (bundle_upd_walk_valid),
       .upd_walk_ready    (upd_bundle_walk_ready),
+      .upd_walk_held     (upd_bundle_walk_held),
       .walk_upd_write    (bundle_upd_walk_write),
       .walk_upd_rollback (bundle_walk_is_rollback)
   );

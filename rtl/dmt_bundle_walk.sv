@@ -22,6 +22,7 @@ module dmt_bundle_walk
     // writes to the update engine
     output logic        walk_upd_valid,
     input  logic        upd_walk_ready,
+    input  logic        upd_walk_held,
     output walk_write_t walk_upd_write,
     output logic        walk_upd_rollback
 );
@@ -263,11 +264,13 @@ module dmt_bundle_walk
     walk_upd_write.entry    = head_entry;
   end
 
-  assign walk_upd_valid    = head_valid_q;
+  assign walk_upd_valid = head_valid_q;
   assign walk_upd_rollback = rollback_q;
 
-  // done once every record is read and every write taken
+  // The engine takes a write into its skid, so done also waits until the skid
+  // has handed the last write to its unit.
   assign walk_ctrl_busy = busy_q;
-  assign walk_ctrl_done = busy_q && !issue_q && !read_valid_q && !record_valid_q && held_q == '0;
+  assign walk_ctrl_done = busy_q && !issue_q && !read_valid_q && !record_valid_q && held_q == '0 &&
+      !upd_walk_held;
 
 endmodule

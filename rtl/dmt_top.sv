@@ -178,6 +178,7 @@ module dmt_top
   miss_policy_t upd_bundle_policy;
   logic bundle_upd_walk_valid;
   logic upd_bundle_walk_ready;
+  logic upd_bundle_walk_held;
   walk_write_t bundle_upd_walk_write;
   logic bundle_walk_is_rollback;
   logic bundle_lpm_flip;
@@ -435,6 +436,7 @@ module dmt_top
       .upd_bundle_policy         (upd_bundle_policy),
       .bundle_upd_walk_valid     (bundle_upd_walk_valid),
       .upd_bundle_walk_ready     (upd_bundle_walk_ready),
+      .upd_bundle_walk_held      (upd_bundle_walk_held),
       .bundle_upd_walk_write     (bundle_upd_walk_write),
       .bundle_lpm_flip           (bundle_lpm_flip),
       .bundle_lpm_discard        (bundle_lpm_discard),
@@ -475,6 +477,7 @@ module dmt_top
       .upd_bundle_policy         (upd_bundle_policy),
       .bundle_upd_walk_valid     (bundle_upd_walk_valid),
       .upd_bundle_walk_ready     (upd_bundle_walk_ready),
+      .upd_bundle_walk_held      (upd_bundle_walk_held),
       .bundle_upd_walk_write     (bundle_upd_walk_write),
       .bundle_walk_is_rollback   (bundle_walk_is_rollback),
       .bundle_seq_generation     (bundle_seq_generation),

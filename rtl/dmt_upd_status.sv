@@ -4,7 +4,8 @@ module dmt_upd_status
 #(
     localparam int unsigned ACL_TABLES = 2,
     localparam int unsigned ACL_OCCUPANCY_W = 16,
-    localparam int unsigned STASH_USED_W = EM_STASH_INDEX_W + 1
+    localparam int unsigned STASH_USED_W = EM_STASH_INDEX_W + 1,
+    localparam int unsigned SKID_DEPTH = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,14 +17,17 @@ module dmt_upd_status
     output logic                  upd_csr_init_done,
 
     // walk writes by record kind
-    input  logic         bundle_upd_walk_valid,
-    input  record_kind_e bundle_upd_walk_kind,
-    output logic         upd_bundle_walk_ready,
-    output logic         bundle_aclupd_walk_valid,
-    output logic         bundle_lpmupd_walk_valid,
-    input  logic         router_bundle_walk_ready,
-    input  logic         aclupd_bundle_walk_ready,
-    input  logic         lpmupd_walk_ready,
+    input  logic        bundle_upd_walk_valid,
+    input  walk_write_t bundle_upd_walk_write,
+    output logic        upd_bundle_walk_ready,
+    output logic        upd_bundle_walk_held,
+    output logic        bundle_router_walk_valid,
+    output logic        bundle_aclupd_walk_valid,
+    output logic        bundle_lpmupd_walk_valid,
+    output walk_write_t bundle_units_walk_write,
+    input  logic        router_bundle_walk_ready,
+    input  logic        aclupd_bundle_walk_ready,
+    input  logic        lpmupd_walk_ready,
 
     // fill by table id
     input logic [EM_TABLES-1:0][EM_OCCUPANCY_W-1:0] router_occupancy,
@@ -52,11 +56,39 @@ module dmt_upd_status
     return id;
   endfunction
 
-  logic                                       init_done_q;
-  logic                                       lpmupd_bundle_walk_ready;
-  logic [ ACL_TABLES-1:0][  STASH_USED_W-1:0] acl_stash_used_q;
-  logic [TABLE_COUNT-1:0][EM_OCCUPANCY_W-1:0] table_occupancy;
-  logic [TABLE_COUNT-1:0][  STASH_USED_W-1:0] table_stash_used;
+  typedef struct packed {
+    record_kind_e                kind;
+    logic [1:0]                  em_table;
+    logic                        in_stash;
+    logic                        bank;
+    logic [EM_BUCKET_W_MAX-1:0]  bucket;
+    logic [EM_STASH_INDEX_W-1:0] slot;
+  } walk_header_t;
+
+  logic                                               init_done_q;
+
+  logic                                               skid_push;
+  logic                                               skid_pop;
+  logic         [            1:0]                     skid_count_q;
+  logic         [            1:0]                     skid_count_kept;
+  logic         [            1:0]                     skid_count_taken;
+  logic                                               skid_ready_q;
+  logic                                               skid_held_q;
+  logic                                               skid_exact_valid_q;
+  logic                                               skid_acl_valid_q;
+  logic                                               skid_route_valid_q;
+  logic                                               skid_head_q;
+  logic                                               skid_tail_q;
+  walk_write_t  [ SKID_DEPTH-1:0]                     skid_write_q;
+  walk_header_t                                       input_header;
+  walk_header_t                                       second_header;
+  walk_header_t                                       header_kept;
+  walk_header_t                                       header_taken;
+  walk_header_t                                       head_header_q;
+
+  logic         [ ACL_TABLES-1:0][  STASH_USED_W-1:0] acl_stash_used_q;
+  logic         [TABLE_COUNT-1:0][EM_OCCUPANCY_W-1:0] table_occupancy;
+  logic         [TABLE_COUNT-1:0][  STASH_USED_W-1:0] table_stash_used;
 
   // memories cleared
   always_ff @(posedge clk or negedge rst_n) begin
@@ -69,17 +101,90 @@ module dmt_upd_status
 
   assign upd_csr_init_done = init_done_q;
 
-  // acl and route records of the walk
-  assign bundle_aclupd_walk_valid = bundle_upd_walk_valid && bundle_upd_walk_kind == RECORD_ACL;
-  assign bundle_lpmupd_walk_valid = bundle_upd_walk_valid && bundle_upd_walk_kind == RECORD_ROUTE;
+  // walk skid, the route unit's ready counts only for a route write
+  assign skid_push = bundle_upd_walk_valid && skid_ready_q;
+  assign skid_pop  = router_bundle_walk_ready || aclupd_bundle_walk_ready ||
+      (skid_route_valid_q && lpmupd_walk_ready);
 
-  // the route sub-unit is ready whenever it is idle, so its ready counts only
-  // for a route record
-  assign lpmupd_bundle_walk_ready = bundle_lpmupd_walk_valid && lpmupd_walk_ready;
+  // The unit readies only choose between two next values of the count, the
+  // valids and the head header, never the wide entries. Each unit gets a
+  // valid flop of its own kind, and the held flop goes to the bundle walk.
+  assign skid_count_kept = skid_count_q + 2'(skid_push);
+  assign skid_count_taken = skid_count_kept - 2'd1;
 
-  // every walk write goes to the sub-unit of its record kind
-  assign upd_bundle_walk_ready = router_bundle_walk_ready || aclupd_bundle_walk_ready ||
-      lpmupd_bundle_walk_ready;
+  assign input_header = bundle_upd_walk_write[$bits(walk_write_t)-1:$bits(em_entry_t)];
+  assign second_header = skid_write_q[!skid_head_q][$bits(walk_write_t)-1:$bits(em_entry_t)];
+  assign header_kept = skid_count_q != '0 ? head_header_q : input_header;
+  assign header_taken = skid_count_q == 2'd2 ? second_header : input_header;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_count_q       <= '0;
+      skid_ready_q       <= 1'b1;
+      skid_held_q        <= 1'b0;
+      skid_exact_valid_q <= 1'b0;
+      skid_acl_valid_q   <= 1'b0;
+      skid_route_valid_q <= 1'b0;
+      head_header_q      <= '0;
+    end else if (skid_pop) begin
+      skid_count_q       <= skid_count_taken;
+      skid_ready_q       <= 1'b1;
+      skid_held_q        <= skid_count_taken != '0;
+      skid_exact_valid_q <= skid_count_taken != '0 && header_taken.kind == RECORD_EXACT;
+      skid_acl_valid_q   <= skid_count_taken != '0 && header_taken.kind == RECORD_ACL;
+      skid_route_valid_q <= skid_count_taken != '0 && header_taken.kind == RECORD_ROUTE;
+      head_header_q      <= header_taken;
+    end else begin
+      skid_count_q       <= skid_count_kept;
+      skid_ready_q       <= skid_count_kept != 2'(SKID_DEPTH);
+      skid_held_q        <= skid_count_kept != '0;
+      skid_exact_valid_q <= skid_count_kept != '0 && header_kept.kind == RECORD_EXACT;
+      skid_acl_valid_q   <= skid_count_kept != '0 && header_kept.kind == RECORD_ACL;
+      skid_route_valid_q <= skid_count_kept != '0 && header_kept.kind == RECORD_ROUTE;
+      head_header_q      <= header_kept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_head_q <= 1'b0;
+    end else if (skid_pop) begin
+      skid_head_q <= !skid_head_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_tail_q <= 1'b0;
+    end else if (skid_push) begin
+      skid_tail_q <= !skid_tail_q;
+    end
+  end
+
+  for (genvar i = 0; i < SKID_DEPTH; i++) begin : g_skid
+    always_ff @(posedge clk) begin
+      if (skid_push && skid_tail_q == 1'(i)) begin
+        skid_write_q[i] <= bundle_upd_walk_write;
+      end
+    end
+  end
+
+  // unit port
+  always_comb begin
+    bundle_units_walk_write.kind     = head_header_q.kind;
+    bundle_units_walk_write.em_table = head_header_q.em_table;
+    bundle_units_walk_write.in_stash = head_header_q.in_stash;
+    bundle_units_walk_write.bank     = head_header_q.bank;
+    bundle_units_walk_write.bucket   = head_header_q.bucket;
+    bundle_units_walk_write.slot     = head_header_q.slot;
+    bundle_units_walk_write.entry    = skid_write_q[skid_head_q].entry;
+  end
+
+  assign upd_bundle_walk_ready    = skid_ready_q;
+  assign upd_bundle_walk_held     = skid_held_q;
+  assign bundle_router_walk_valid = skid_exact_valid_q;
+  assign bundle_aclupd_walk_valid = skid_acl_valid_q;
+  assign bundle_lpmupd_walk_valid = skid_route_valid_q;
 
   // acl stash fill, counted from the flags like the exact-match stash
   for (genvar a = 0; a < ACL_TABLES; a++) begin : g_acl_stash_used

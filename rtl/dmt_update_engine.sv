@@ -99,6 +99,7 @@ module dmt_update_engine
     output miss_policy_t                      upd_bundle_policy,
     input  logic                              bundle_upd_walk_valid,
     output logic                              upd_bundle_walk_ready,
+    output logic                              upd_bundle_walk_held,
     input  walk_write_t                       bundle_upd_walk_write,
     input  logic                              bundle_lpm_flip,
     input  logic                              bundle_lpm_discard,
@@ -131,6 +132,8 @@ module dmt_update_engine
   logic         [        EM_TABLES-1:0][ EM_OCCUPANCY_W-1:0] router_occupancy;
   logic         [        EM_TABLES-1:0][   STASH_USED_W-1:0] router_stash_used;
   logic                                                      router_bundle_walk_ready;
+  logic                                                      bundle_router_walk_valid;
+  walk_write_t                                               bundle_units_walk_write;
 
   logic                                                      command_aclupd_start;
   command_t                                                  command_aclupd_command;
@@ -163,7 +166,7 @@ module dmt_update_engine
   logic                                                      lpmupd_releasing;
   logic         [LPM_ROUTE_COUNT_W-1:0]                      lpmupd_route_count;
 
-  // init done, walk steering and fill by table id
+  // init done, walk skid and fill by table id
   for (genvar a = 0; a < ACL_TABLES; a++) begin : g_acl_stash
     for (genvar i = 0; i < ACL_STASH; i++) begin : g_entry
       assign acl_stash_flags[a][i] = acl_upd_stash[a][i].flags;
@@ -178,10 +181,13 @@ module dmt_update_engine
       .lpm_init_done           (lpm_init_done),
       .upd_csr_init_done       (upd_csr_init_done),
       .bundle_upd_walk_valid   (bundle_upd_walk_valid),
-      .bundle_upd_walk_kind    (bundle_upd_walk_write.kind),
+      .bundle_upd_walk_write   (bundle_upd_walk_write),
       .upd_bundle_walk_ready   (upd_bundle_walk_ready),
+      .upd_bundle_walk_held    (upd_bundle_walk_held),
+      .bundle_router_walk_valid(bundle_router_walk_valid),
       .bundle_aclupd_walk_valid(bundle_aclupd_walk_valid),
       .bundle_lpmupd_walk_valid(bundle_lpmupd_walk_valid),
+      .bundle_units_walk_write (bundle_units_walk_write),
       .router_bundle_walk_ready(router_bundle_walk_ready),
       .aclupd_bundle_walk_ready(aclupd_bundle_walk_ready),
       .lpmupd_walk_ready       (lpmupd_walk_ready),
@@ -274,9 +280,9 @@ module dmt_update_engine
       .emupd_command_log_record  (emupd_command_log_record),
       .emupd_command_cancel      (emupd_command_cancel),
       .emupd_command_cancel_index(emupd_command_cancel_index),
-      .bundle_upd_walk_valid     (bundle_upd_walk_valid),
+      .bundle_upd_walk_valid     (bundle_router_walk_valid),
       .router_bundle_walk_ready  (router_bundle_walk_ready),
-      .bundle_upd_walk_write     (bundle_upd_walk_write),
+      .bundle_upd_walk_write     (bundle_units_walk_write),
       .upd_em_req_valid          (upd_em_req_valid),
       .em_upd_req_ready          (em_upd_req_ready),
       .upd_em_req                (upd_em_req),
@@ -304,7 +310,7 @@ module dmt_update_engine
       .acl_upd_cancel_index  (aclupd_command_cancel_index),
       .upd_acl_walk_valid    (bundle_aclupd_walk_valid),
       .acl_upd_walk_ready    (aclupd_bundle_walk_ready),
-      .upd_acl_walk_write    (bundle_upd_walk_write),
+      .upd_acl_walk_write    (bundle_units_walk_write),
       .upd_acl_req_valid     (upd_acl_req_valid),
       .acl_upd_req_ready     (acl_upd_req_ready),
       .upd_acl_req_write     (upd_acl_req_write),
@@ -345,7 +351,7 @@ module dmt_update_engine
       .lpm_upd_log_record      (lpmupd_command_log_record),
       .upd_lpm_walk_valid      (bundle_lpmupd_walk_valid),
       .lpm_upd_walk_ready      (lpmupd_walk_ready),
-      .upd_lpm_walk_write      (bundle_upd_walk_write),
+      .upd_lpm_walk_write      (bundle_units_walk_write),
       .bundle_lpm_flip         (bundle_lpm_flip),
       .bundle_lpm_discard      (bundle_lpm_discard),
       .lpm_upd_releasing       (lpmupd_releasing),

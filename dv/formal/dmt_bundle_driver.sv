@@ -83,6 +83,7 @@ module dmt_bundle_driver
       .upd_bundle_policy         (env_policy),
       .bundle_upd_walk_valid     (bundle_upd_walk_valid),
       .upd_bundle_walk_ready     (env_walk_ready),
+      .upd_bundle_walk_held      (1'b0),
       .bundle_upd_walk_write     (bundle_upd_walk_write),
       .bundle_walk_is_rollback   (bundle_walk_is_rollback),
       .bundle_seq_generation     (bundle_seq_generation),

@@ -11,7 +11,8 @@ module dmt_bundle_walk_formal
     input logic        [LOG_COUNT_W-1:0] env_count,
     input log_record_t                   env_record,
     input logic                          env_cancel,
-    input logic                          env_ready
+    input logic                          env_ready,
+    input logic                          env_held
 );
 
   localparam int unsigned SLOT_W = $clog2(SKID_DEPTH);
@@ -72,6 +73,7 @@ module dmt_bundle_walk_formal
       .log_walk_cancel   (env_cancel),
       .walk_upd_valid    (walk_upd_valid),
       .upd_walk_ready    (env_ready),
+      .upd_walk_held     (env_held),
       .walk_upd_write    (walk_upd_write),
       .walk_upd_rollback (walk_upd_rollback)
   );
@@ -210,6 +212,7 @@ module dmt_bundle_walk_formal
   logic write_stable;
   logic read_in_order;
   logic every_record_taken;
+  logic done_not_held;
 
   assign room = COUNT_W'(read_q) + COUNT_W'(present_q) + held_q <= COUNT_W'(SKID_DEPTH);
   assign valid_matches = walk_upd_valid == (held_q != '0);
@@ -222,6 +225,7 @@ module dmt_bundle_walk_formal
       (busy_q && LOG_COUNT_W'(walk_log_index) == reads_q && reads_q < count_q);
   assign every_record_taken = !walk_done ||
       (returned_q == count_q && !read_q && !present_q && held_q == '0);
+  assign done_not_held = !walk_done || !env_held;
 
   always_comb begin
     if (rst_n) begin
@@ -231,6 +235,7 @@ module dmt_bundle_walk_formal
       a_write_stable : assert (write_stable);
       a_read_in_order : assert (read_in_order);
       a_every_record_taken : assert (every_record_taken);
+      a_done_not_held : assert (done_not_held);
     end
   end
 
@@ -290,6 +295,8 @@ module dmt_bundle_walk_formal
       c_ring_full : cover (held_q == COUNT_W'(SKID_DEPTH) && env_ready);
       c_back_to_back : cover (pop && push && held_q == COUNT_W'(1));
       c_walk_done : cover (walk_done && count_q > LOG_COUNT_W'(SKID_DEPTH));
+      c_done_delayed :
+      cover (busy_q && returned_q == count_q && !read_q && !present_q && held_q == '0 && env_held);
     end
   end
 

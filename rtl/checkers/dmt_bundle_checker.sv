@@ -3,7 +3,7 @@ module dmt_bundle_checker
 #(
     parameter int unsigned SWEEP_BOUND_BASE = 150,
     parameter int unsigned ROLLBACK_BOUND_BASE = 64,
-    parameter int unsigned WALK_LATENCY = 8
+    parameter int unsigned WALK_LATENCY = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +21,7 @@ module dmt_bundle_checker
     input table_id_t                         upd_bundle_policy_table,
     input logic                              bundle_upd_walk_valid,
     input logic                              upd_bundle_walk_ready,
+    input logic                              upd_bundle_walk_held,
     input walk_write_t                       bundle_upd_walk_write,
     input logic                              bundle_walk_is_rollback,
 
@@ -34,6 +35,7 @@ module dmt_bundle_checker
     input logic walk_start,
     input logic walk_busy,
     input logic walk_done,
+    input logic walk_drained,
     input logic walk_log_read,
     input logic log_append,
 
@@ -75,6 +77,9 @@ module dmt_bundle_checker
   logic                         stall_previous_q;
   logic                         long_stall_q;
   logic                         walk_stall;
+  logic                         port_stall;
+  logic                         skid_wait;
+  logic                         skid_wait_previous_q;
 
   function automatic logic transition_legal(bundle_state_e from, bundle_state_e to);
     case (from)
@@ -93,7 +98,12 @@ module dmt_bundle_checker
   assign commit_in_open = cmdrx_bundle_commit_accept && state == BUNDLE_OPEN;
   assign sweep_end = walk_done && state == BUNDLE_SWEEP;
   assign rollback_end = walk_done && state != BUNDLE_SWEEP;
-  assign walk_stall = bundle_upd_walk_valid && !upd_bundle_walk_ready;
+  // Once the walk has handed on every write, it waits only for the engine's
+  // skid. The first such cycle is the skid's own latency, and every later one
+  // is a stall of the unit.
+  assign skid_wait = walk_busy && walk_drained && upd_bundle_walk_held;
+  assign port_stall = bundle_upd_walk_valid && !upd_bundle_walk_ready;
+  assign walk_stall = port_stall || (skid_wait && skid_wait_previous_q);
 
   // history
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,15 +135,17 @@ module dmt_bundle_checker
   // walk length, counted from the first busy cycle to the done cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_sweep_q     <= 1'b0;
-      walk_records_q   <= '0;
-      walk_cycles_q    <= '0;
-      walk_stalls_q    <= '0;
-      walk_elapsed_q   <= '0;
-      stall_previous_q <= 1'b0;
-      long_stall_q     <= 1'b0;
+      walk_sweep_q         <= 1'b0;
+      walk_records_q       <= '0;
+      walk_cycles_q        <= '0;
+      walk_stalls_q        <= '0;
+      walk_elapsed_q       <= '0;
+      stall_previous_q     <= 1'b0;
+      long_stall_q         <= 1'b0;
+      skid_wait_previous_q <= 1'b0;
     end else begin
       stall_previous_q <= walk_stall;
+      skid_wait_previous_q <= skid_wait;
       if (walk_start) begin
         walk_sweep_q   <= state == BUNDLE_DRAIN;
         walk_records_q <= CYCLE_W'(log_count);
@@ -260,7 +272,7 @@ module dmt_bundle_checker
   assert property (bundle_upd_walk_valid |-> walk_busy && state != BUNDLE_OPEN);
 
   a_walk_held :
-  assert property (walk_stall |=> bundle_upd_walk_valid && $stable(
+  assert property (port_stall |=> bundle_upd_walk_valid && $stable(
       bundle_upd_walk_write
   ) && $stable(
       bundle_walk_is_rollback
@@ -322,6 +334,7 @@ bind dmt_bundle_ctrl dmt_bundle_checker u_dmt_bundle_checker (
     .upd_bundle_policy_table   (upd_bundle_policy_table),
     .bundle_upd_walk_valid     (bundle_upd_walk_valid),
     .upd_bundle_walk_ready     (upd_bundle_walk_ready),
+    .upd_bundle_walk_held      (upd_bundle_walk_held),
     .bundle_upd_walk_write     (bundle_upd_walk_write),
     .bundle_walk_is_rollback   (bundle_walk_is_rollback),
     .state                     (state_q),
@@ -333,6 +346,7 @@ bind dmt_bundle_ctrl dmt_bundle_checker u_dmt_bundle_checker (
     .walk_start                (walk_start),
     .walk_busy                 (walk_busy),
     .walk_done                 (walk_done),
+    .walk_drained              (!u_walk.issue_q && u_walk.outstanding_q == '0),
     .walk_log_read             (walk_log_read),
     .log_append                (log_append),
     .policy_active             (policy_active_q),

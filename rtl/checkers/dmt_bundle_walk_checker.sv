@@ -27,6 +27,7 @@ module dmt_bundle_walk_checker
 
     input logic        walk_upd_valid,
     input logic        upd_walk_ready,
+    input logic        upd_walk_held,
     input walk_write_t walk_upd_write,
     input logic        walk_upd_rollback
 );
@@ -146,6 +147,13 @@ module dmt_bundle_walk_checker
   a_done_every_record :
   assert property (done |-> taken_q == walk_count_q && pushed_q == popped_q);
 
+  // engine skid
+  a_done_not_held :
+  assert property (done |-> !upd_walk_held);
+
+  a_held_in_walk :
+  assert property (upd_walk_held |-> busy);
+
   // skid ring
   a_outstanding_range :
   assert property (outstanding <= OUTSTANDING_W'(SKID_DEPTH));
@@ -212,6 +220,7 @@ bind dmt_bundle_walk dmt_bundle_walk_checker #(
     .tail             (tail_q),
     .walk_upd_valid   (walk_upd_valid),
     .upd_walk_ready   (upd_walk_ready),
+    .upd_walk_held    (upd_walk_held),
     .walk_upd_write   (walk_upd_write),
     .walk_upd_rollback(walk_upd_rollback)
 );

@@ -21,19 +21,26 @@ module dmt_update_checker
     input em_entry_t       [EM_TABLES-1:0][EM_BANKS-1:0][EM_WAYS-1:0] em_upd_rsp_entries,
     input em_stash_write_t [EM_TABLES-1:0]                            upd_em_stash_write,
 
-    input logic                                    upd_bundle_req_valid,
-    input logic                                    bundle_upd_req_ready,
-    input bundle_request_e                         upd_bundle_req,
-    input logic                                    bundle_upd_req_done,
-    input bundle_state_e                           bundle_upd_state,
-    input logic            [      LOG_COUNT_W-1:0] bundle_upd_log_count,
-    input logic                                    upd_bundle_log_append,
-    input logic                                    upd_bundle_cancel,
-    input logic                                    upd_bundle_policy_write,
-    input logic                                    bundle_upd_walk_valid,
-    input logic                                    upd_bundle_walk_ready,
-    input record_kind_e                            walk_kind,
-    input logic            [$clog2(EM_TABLES)-1:0] walk_table,
+    input logic                              upd_bundle_req_valid,
+    input logic                              bundle_upd_req_ready,
+    input bundle_request_e                   upd_bundle_req,
+    input logic                              bundle_upd_req_done,
+    input bundle_state_e                     bundle_upd_state,
+    input logic            [LOG_COUNT_W-1:0] bundle_upd_log_count,
+    input logic                              upd_bundle_log_append,
+    input logic                              upd_bundle_cancel,
+    input logic                              upd_bundle_policy_write,
+    input logic                              bundle_upd_walk_valid,
+    input logic                              upd_bundle_walk_ready,
+    input logic                              upd_bundle_walk_held,
+    input walk_write_t                       bundle_upd_walk_write,
+
+    // walk skid and its unit port
+    input logic        [1:0] skid_count,
+    input logic              router_walk_valid,
+    input logic              aclupd_walk_valid,
+    input logic              lpmupd_walk_valid,
+    input walk_write_t       units_walk_write,
 
     input logic [ EM_TABLES-1:0][EM_OCCUPANCY_W-1:0] router_occupancy,
     input logic [ EM_TABLES-1:0]                     em_init_done,
@@ -118,13 +125,26 @@ module dmt_update_checker
   logic move_target_pending;
 
   logic completion_valid_q;
-  logic completion_new;
-  logic rollback_closed;
-  logic rollback_closed_q;
 
-  logic [LPM_LENGTH_W-1:0] route_length;
-  logic route_ipv6;
-  table_id_t route_goto;
+  // writes taken into the walk skid, in order
+  localparam int unsigned SKID_DEPTH = 2;
+
+  logic                           walk_push;
+  logic                           walk_pop;
+  logic                           walk_unit_valid;
+  walk_write_t [  SKID_DEPTH-1:0] skid_shadow_q;
+  logic                           skid_first_q;
+  logic                           skid_last_q;
+  logic        [             1:0] skid_shadow_count_q;
+  logic                           walk_unit_stall_q;
+  walk_write_t                    units_walk_write_q;
+  logic                           completion_new;
+  logic                           rollback_closed;
+  logic                           rollback_closed_q;
+
+  logic        [LPM_LENGTH_W-1:0] route_length;
+  logic                           route_ipv6;
+  table_id_t                      route_goto;
 
   default clocking @(posedge clk);
   endclocking
@@ -202,6 +222,7 @@ module dmt_update_checker
         upd_bundle_cancel,
         upd_bundle_policy_write,
         upd_bundle_walk_ready,
+        upd_bundle_walk_held,
         upd_lpm_node_req_valid,
         upd_lpm_result_req_valid,
         upd_lpm_root_write
@@ -348,27 +369,87 @@ module dmt_update_checker
       !lpmupd_releasing);
 
   // walk writes
+  assign walk_push = bundle_upd_walk_valid && upd_bundle_walk_ready;
+  assign walk_pop = router_walk_ready || aclupd_walk_ready || lpmupd_walk_ready;
+  assign walk_unit_valid = router_walk_valid || aclupd_walk_valid || lpmupd_walk_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_first_q        <= 1'b0;
+      skid_last_q         <= 1'b0;
+      skid_shadow_count_q <= '0;
+      walk_unit_stall_q   <= 1'b0;
+    end else begin
+      if (walk_push) begin
+        skid_last_q <= !skid_last_q;
+      end
+      if (walk_pop) begin
+        skid_first_q <= !skid_first_q;
+      end
+      skid_shadow_count_q <= skid_shadow_count_q + 2'(walk_push) - 2'(walk_pop);
+      walk_unit_stall_q   <= walk_unit_valid && !walk_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_push) begin
+      skid_shadow_q[skid_last_q] <= bundle_upd_walk_write;
+    end
+    units_walk_write_q <= units_walk_write;
+  end
+
   a_walk_table_legal :
-  assert property (bundle_upd_walk_valid && walk_kind == RECORD_EXACT |->
-      walk_table < TABLE_INDEX_W'(EM_TABLES));
+  assert property (bundle_upd_walk_valid && bundle_upd_walk_write.kind == RECORD_EXACT |->
+      bundle_upd_walk_write.em_table < TABLE_INDEX_W'(EM_TABLES));
+
+  a_skid_no_overflow :
+  assert property (walk_push |-> skid_shadow_count_q < 2'(SKID_DEPTH));
+
+  a_skid_count :
+  assert property (skid_count == skid_shadow_count_q);
+
+  a_skid_ready :
+  assert property (upd_bundle_walk_ready == (skid_shadow_count_q < 2'(SKID_DEPTH)));
+
+  a_skid_held :
+  assert property (upd_bundle_walk_held == (skid_shadow_count_q != '0));
+
+  a_skid_valid_by_kind :
+  assert property ((router_walk_valid == (upd_bundle_walk_held &&
+      units_walk_write.kind == RECORD_EXACT)) &&
+      (aclupd_walk_valid == (upd_bundle_walk_held && units_walk_write.kind == RECORD_ACL)) &&
+      (lpmupd_walk_valid == (upd_bundle_walk_held && units_walk_write.kind == RECORD_ROUTE)));
+
+  // case equality, because route entries carry unknown key bits from the log
+  a_skid_order :
+  assert property (upd_bundle_walk_held |-> units_walk_write === skid_shadow_q[skid_first_q]);
+
+  a_skid_write_held :
+  assert property (walk_unit_stall_q |-> walk_unit_valid && units_walk_write === units_walk_write_q);
+
+  a_skid_reset :
+  assert property ($past(
+      !rst_n
+  ) |-> skid_count == '0 && !upd_bundle_walk_held && !walk_unit_valid && upd_bundle_walk_ready);
 
   a_walk_ready_with_valid :
-  assert property (upd_bundle_walk_ready |-> bundle_upd_walk_valid);
+  assert property ((router_walk_ready |-> router_walk_valid) and
+      (aclupd_walk_ready |-> aclupd_walk_valid) and (lpmupd_walk_ready |-> lpmupd_walk_valid));
 
   a_walk_one_taker :
   assert property ($onehot0({router_walk_ready, aclupd_walk_ready, lpmupd_walk_ready}));
 
   a_walk_taker_by_kind :
-  assert property ((router_walk_ready |-> walk_kind == RECORD_EXACT) and
-      (aclupd_walk_ready |-> walk_kind == RECORD_ACL) and
-      (lpmupd_walk_ready |-> walk_kind == RECORD_ROUTE));
+  assert property ((router_walk_ready |-> units_walk_write.kind == RECORD_EXACT) and
+      (aclupd_walk_ready |-> units_walk_write.kind == RECORD_ACL) and
+      (lpmupd_walk_ready |-> units_walk_write.kind == RECORD_ROUTE));
 
   a_walk_other_kinds_ignored :
-  assert property (bundle_upd_walk_valid && walk_kind != RECORD_EXACT |->
-      walk_select == '0 && walk_stash_select == '0);
+  assert property (!router_walk_valid |-> walk_select == '0 && walk_stash_select == '0);
 
   a_walk_outside_operations :
-  assert property (bundle_upd_walk_valid |-> emupd_idle && aclupd_idle && lpmupd_idle);
+  assert property (bundle_upd_walk_valid || upd_bundle_walk_held |->
+      emupd_idle && aclupd_idle && lpmupd_idle);
 
   // maintenance ports
   for (genvar t = 0; t < EM_TABLES; t++) begin : g_table
@@ -519,8 +600,13 @@ bind dmt_update_engine dmt_update_checker u_dmt_update_checker (
     .upd_bundle_policy_write (upd_bundle_policy_write),
     .bundle_upd_walk_valid   (bundle_upd_walk_valid),
     .upd_bundle_walk_ready   (upd_bundle_walk_ready),
-    .walk_kind               (bundle_upd_walk_write.kind),
-    .walk_table              (bundle_upd_walk_write.em_table),
+    .upd_bundle_walk_held    (upd_bundle_walk_held),
+    .bundle_upd_walk_write   (bundle_upd_walk_write),
+    .skid_count              (u_status.skid_count_q),
+    .router_walk_valid       (bundle_router_walk_valid),
+    .aclupd_walk_valid       (bundle_aclupd_walk_valid),
+    .lpmupd_walk_valid       (bundle_lpmupd_walk_valid),
+    .units_walk_write        (bundle_units_walk_write),
     .router_occupancy        (router_occupancy),
     .em_init_done            (em_init_done),
     .acl_init_done           (acl_init_done),
@@ -547,7 +633,7 @@ bind dmt_update_engine dmt_update_checker u_dmt_update_checker (
     .lpmupd_command          (command_lpmupd_command),
     .lpmupd_idle             (lpmupd_idle),
     .lpmupd_log_append       (lpmupd_command_log_append),
-    .lpmupd_walk_ready       (u_status.lpmupd_bundle_walk_ready),
+    .lpmupd_walk_ready       (bundle_lpmupd_walk_valid && lpmupd_walk_ready),
     .lpmupd_releasing        (lpmupd_releasing),
     .kb_select_write         (upd_kb_select_write),
     .upd_lpm_node_req_valid  (upd_lpm_node_req_valid),

@@ -9,7 +9,7 @@ module tb_bundle;
   localparam int unsigned ROLLBACK_BOUND_BASE = 64;
   localparam int unsigned OPEN_BOUND_BASE = 256;
   localparam int unsigned END_SLACK = 8;
-  localparam int unsigned RATE_SLACK = 8;
+  localparam int unsigned RATE_SLACK = 9;
   localparam int unsigned CLOSE_SLACK = 4;
   localparam int unsigned RECORD_W = $bits(log_record_t);
   localparam int unsigned RANDOM_WORDS = (RECORD_W + 31) / 32;
@@ -65,6 +65,7 @@ module tb_bundle;
   miss_policy_t                      upd_bundle_policy;
   logic                              bundle_upd_walk_valid;
   logic                              upd_bundle_walk_ready;
+  logic                              upd_bundle_walk_held;
   walk_write_t                       bundle_upd_walk_write;
   logic                              bundle_walk_is_rollback;
   generation_t                       bundle_seq_generation;
@@ -117,6 +118,8 @@ module tb_bundle;
   bit                                walk_stall_previous;
   walk_write_t                       walk_held;
   bit                                rollback_over;
+  int unsigned                       skid_writes;
+  bit                                skid_held_previous;
 
   // request in progress
   bit                                request_pending;
@@ -188,6 +191,7 @@ module tb_bundle;
       .upd_bundle_policy         (upd_bundle_policy),
       .bundle_upd_walk_valid     (bundle_upd_walk_valid),
       .upd_bundle_walk_ready     (upd_bundle_walk_ready),
+      .upd_bundle_walk_held      (upd_bundle_walk_held),
       .bundle_upd_walk_write     (bundle_upd_walk_write),
       .bundle_walk_is_rollback   (bundle_walk_is_rollback),
       .bundle_seq_generation     (bundle_seq_generation),
@@ -345,7 +349,7 @@ module tb_bundle;
 
   // the walk must end soon after its last write and after one cycle per record
   function automatic bit walk_may_end();
-    return walk_expected.size() == 0;
+    return walk_expected.size() == 0 && !skid_held_previous && upd_bundle_walk_held !== 1'b1;
   endfunction
 
   function automatic void check_walk_late();
@@ -798,8 +802,12 @@ module tb_bundle;
     if (!rst_n) begin
       check_reset_outputs();
       model_reset();
+      skid_writes = 0;
+      skid_held_previous = 1'b0;
+      upd_bundle_walk_held <= 1'b0;
     end else begin
       monitor_cycle();
+      engine_skid();
     end
     cycle = cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -808,6 +816,30 @@ module tb_bundle;
       $finish;
     end
   end
+
+  // The engine's skid hands a taken write to its unit in the next cycle. In
+  // burst mode the unit stalls at random as well, which the walk must wait for
+  // once its own writes are all taken.
+  task automatic engine_skid();
+    bit deliver;
+    deliver = port_like(ready_mode) || $urandom_range(3) != 0;
+    skid_held_previous = upd_bundle_walk_held;
+    if (skid_writes != 0) begin
+      if (walk_active && walk_expected.size() == 0) begin
+        walk_last_write_cycle = cycle;
+        if (!deliver) begin
+          walk_stalls++;
+        end
+      end
+      if (deliver) begin
+        skid_writes--;
+      end
+    end
+    if (bundle_upd_walk_valid === 1'b1 && upd_bundle_walk_ready) begin
+      skid_writes++;
+    end
+    upd_bundle_walk_held <= skid_writes != 0;
+  endtask
 
   // walk port readiness
   always @(posedge clk) begin
@@ -1140,6 +1172,9 @@ module tb_bundle;
     upd_bundle_policy_table    = '0;
     upd_bundle_policy          = '0;
     upd_bundle_walk_ready      = 1'b0;
+    upd_bundle_walk_held       = 1'b0;
+    skid_writes                = 0;
+    skid_held_previous         = 1'b0;
     ready_mode                 = READY_ALWAYS;
     ready_phase                = 1'b0;
     ready_stall_left           = 0;

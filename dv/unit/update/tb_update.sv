@@ -97,6 +97,7 @@ module tb;
   miss_policy_t upd_bundle_policy;
   logic bundle_upd_walk_valid;
   logic upd_bundle_walk_ready;
+  logic upd_bundle_walk_held;
   walk_write_t bundle_upd_walk_write;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] upd_acl_req_valid;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] acl_upd_req_ready;
@@ -254,6 +255,7 @@ module tb;
       .upd_bundle_policy         (upd_bundle_policy),
       .bundle_upd_walk_valid     (bundle_upd_walk_valid),
       .upd_bundle_walk_ready     (upd_bundle_walk_ready),
+      .upd_bundle_walk_held      (upd_bundle_walk_held),
       .bundle_upd_walk_write     (bundle_upd_walk_write),
       .bundle_lpm_flip           (bundle_lpm_flip),
       .bundle_lpm_discard        (bundle_lpm_discard),
@@ -376,6 +378,7 @@ module tb;
       .upd_bundle_policy      (upd_bundle_policy),
       .bundle_upd_walk_valid  (bundle_upd_walk_valid),
       .upd_bundle_walk_ready  (upd_bundle_walk_ready),
+      .upd_bundle_walk_held   (upd_bundle_walk_held),
       .bundle_upd_walk_write  (bundle_upd_walk_write),
       .bundle_flag_parity     (bundle_flag_parity),
       .bundle_lpm_flip        (bundle_lpm_flip),

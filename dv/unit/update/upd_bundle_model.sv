@@ -24,6 +24,7 @@ module upd_bundle_model
     input  miss_policy_t                      upd_bundle_policy,
     output logic                              bundle_upd_walk_valid,
     input  logic                              upd_bundle_walk_ready,
+    input  logic                              upd_bundle_walk_held,
     output walk_write_t                       bundle_upd_walk_write,
     output logic                              bundle_flag_parity,
     output logic                              bundle_lpm_flip,
@@ -115,6 +116,8 @@ module upd_bundle_model
         bundle_upd_walk_valid <= 1'b0;
       end
     end
+    // the walk ends once the engine's skid has handed on its last write
+    do @(posedge clk); while (upd_bundle_walk_held);
   endtask
 
   // the roots drop their pending pointers once the rollback has ended, before

@@ -299,8 +299,9 @@ Bundle walk ring
 The ``walk`` task of the bundle_gen proof holds the bundle walk
 (``dmt_bundle_walk``) alone in ``dmt_bundle_walk_formal``. The harness plays
 the log, which returns a free record and cancel bit two cycles after each
-read. The walk count (at most 1,024), the direction and the ready of the update
-engine are free as well. The harness keeps the expected writes of the records
+read. The walk count (at most 1,024), the direction, the ready of the update
+engine and its held signal are free as well. The held signal only delays the
+end of the walk. The harness keeps the expected writes of the records
 taken, in log order, and asserts the following:
 
 * every read is of the next log index, and no read passes the walk count.
@@ -309,6 +310,7 @@ taken, in log order, and asserts the following:
   oldest one with the walk's direction.
 * a write and its valid stay unchanged while the write is not taken.
 * the walk ends only after every record was read and every write taken.
+* the walk never ends while the update engine holds a write.
 
 An expected write holds the header fields, the action and the low 16 bits of
 the key. Every bit of an entry takes the same path through the ring, and with
@@ -317,8 +319,8 @@ Yices or with Bitwuzla. For the induction step the harness also states that
 the walk's busy, index, last index, issue, outstanding and held registers, its
 ring pointers and the held ring entries agree with the harness. The task is a
 k-induction at depth 3 with smtbmc on Bitwuzla. The ``walk_cover`` task reaches a full ring, a pop and a push
-with one write held, and the end of a walk of more records than the ring
-holds. Beside one simulation, the ``walk`` task passed in 71 s and the
+with one write held, the end of a walk of more records than the ring holds,
+and a walk whose end waits for the held signal. Beside one simulation, the ``walk`` task passed in 71 s and the
 ``walk_cover`` task in 13 s.
 
 Planted faults

@@ -218,10 +218,11 @@ only into an empty register or one that holds a read, so two writes to one
 memory are presented at least two cycles apart. The data presented with a
 read has no meaning.
 
-A write of a sweep or rollback lands at most two cycles after the walk hands
-it over. An OPEN is accepted no earlier than two cycles after the last walk
-write is taken, and the flag owner changes at the end of that cycle, so a
-lookup that sees the new flag owner also sees every write of the walk. Within
+A write of a sweep or rollback lands at most two cycles after its unit takes
+it from the walk skid of the update engine. An OPEN is accepted no earlier
+than two cycles after the last walk write is taken by its unit, and the flag
+owner changes at the end of that cycle, so a lookup that sees the new flag
+owner also sees every write of the walk. Within
 an operation the moves of a cuckoo chain are one MOVE cycle apart, which keeps
 their order across the two banks.
 
@@ -289,7 +290,9 @@ upd_bundle_policy_write         in     write the pending miss policy of a table
 upd_bundle_policy_table         in     table 0 to 5
 upd_bundle_policy               in     ``miss_policy_t``
 bundle_upd_walk_valid           out    a sweep or rollback write is presented
-upd_bundle_walk_ready           in     the write was taken by its maintenance port
+upd_bundle_walk_ready           in     the write was taken into the walk skid
+upd_bundle_walk_held            in     the walk skid holds a write that has not reached
+                                       its maintenance port
 bundle_upd_walk_write           out    ``walk_write_t``, a whole entry word at a location
 ==============================  =====  ===================================================
 
@@ -297,14 +300,32 @@ A record of kind RECORD_EXACT holds the location and the entry's key and
 action. For a bank location ``slot[1:0]`` is the way. The controller updates
 ``bundle_upd_generation`` and ``bundle_upd_committed`` no later than the
 cycle after its ``bundle_upd_req_done`` pulse, and holds a walk write and its
-valid until ``upd_bundle_walk_ready``, which may depend combinationally on the
-maintenance port's ready. The sweep writes an added entry with flags active and a deleted entry
+valid until ``upd_bundle_walk_ready``. The sweep writes an added entry with flags active and a deleted entry
 as all zero. The rollback writes an added entry as all zero and a deleted one
 with flags active. Records with the cancel bit set and records of kind
 RECORD_NONE (miss policies and the delete of a pending add) write nothing.
 Miss policies flip at the end of the sweep and are discarded at the end of a
 rollback. The walk presents at most one write per cycle, and every write goes
 to one bank or one stash slot.
+
+The update engine takes walk writes into a skid of two entries in
+``dmt_upd_status``, which passes them on in order to the maintenance port of
+their kind. ``upd_bundle_walk_ready`` is a register that is high while the
+skid has a free entry, and ``upd_bundle_walk_held`` is a register that is high
+exactly while the skid holds a write. The walk ends only once every write is
+taken and ``upd_bundle_walk_held`` is low, so its done comes in the cycle after
+the last write reaches its unit. The end of the sweep or rollback, the route
+flip or discard and an OPEN behind the walk therefore never overtake a write
+in the skid. A write takes one cycle longer than before to reach its unit, and
+one write per cycle still passes while the target unit is ready.
+
+The skid keeps the header fields of its oldest write (``kind``, ``em_table``,
+``in_stash``, ``bank``, ``bucket`` and ``slot``) in a register of their own,
+which drives the unit ports directly, and reads the entry of that write
+through a registered head pointer. Each unit has a valid flop of its own kind.
+The unit readies choose only between two next values of the count, the valid
+flops and the head header, and never reach the wide entries, which are written
+on push alone.
 
 Records of the ACL and route tables
 -----------------------------------

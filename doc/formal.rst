@@ -318,10 +318,14 @@ all 336 key bits the induction step had not finished after five minutes, with
 Yices or with Bitwuzla. For the induction step the harness also states that
 the walk's busy, index, last index, issue, outstanding and held registers, its
 ring pointers and the held ring entries agree with the harness. The task is a
-k-induction at depth 3 with smtbmc on Bitwuzla. The ``walk_cover`` task reaches a full ring, a pop and a push
-with one write held, the end of a walk of more records than the ring holds,
-and a walk whose end waits for the held signal. Beside one simulation, the ``walk`` task passed in 71 s and the
-``walk_cover`` task in 13 s.
+k-induction at depth 3 with smtbmc on Bitwuzla. The ``walk_cover`` task
+reaches a full ring, a pop and a push with one write held, the end of a walk
+of more records than the ring holds, and a walk whose end waits for the held
+signal. With the held input, the two tasks were run side by side, and the
+``walk`` task passed in 50 s and the ``walk_cover`` task in 14 s.
+
+The controller proofs (``dmt_bundle_driver``) tie the held signal low, so
+their walks end as soon as the last write is taken.
 
 Planted faults
 --------------
@@ -384,7 +388,11 @@ while enough leaves are free, merging frees and frees back to back.
 
 The walk ring harness has no twin of its own. The bound checker of the walk
 (``dmt_bundle_walk_checker``) keeps a shadow queue of the writes and asserts
-their order, their count and the held port in every test that runs a walk.
+their order, their count and the held port in every test that runs a walk. It
+also asserts that the walk never ends while the update engine's skid holds a
+write. The bound checker of the update engine follows the skid against a
+shadow queue of its own and asserts its order, its count, its ready and held
+registers, the valid of each unit and its emptiness after reset.
 
 The unit checkers carry the same property in a form the top-level tests can
 run, without a shadow rule set:

@@ -240,6 +240,16 @@ module dmt_upd_command
   completion_t                                 completion_q;
   logic                                        command_error_q;
 
+  logic                                        log_append;
+  log_record_t                                 log_record;
+  logic                                        log_cancel;
+  logic                                        log_append_q;
+  log_record_t                                 log_record_q;
+  logic                                        log_cancel_q;
+  logic             [         LOG_INDEX_W-1:0] log_cancel_index_q;
+  logic                                        policy_held_q;
+  logic             [         LOG_COUNT_W-1:0] log_count;
+
   // command register
   assign command_accept = cmdrx_upd_valid && upd_cmdrx_ready;
 
@@ -350,7 +360,10 @@ module dmt_upd_command
   end
 
   // dispatch
-  assign log_full = bundle_upd_log_count >= LOG_COUNT_W'(LOG_DEPTH);
+  // An append held in the log register is counted here before the controller
+  // takes it, so that back-to-back appends get consecutive indices.
+  assign log_count = bundle_upd_log_count + LOG_COUNT_W'(log_append_q);
+  assign log_full  = log_count >= LOG_COUNT_W'(LOG_DEPTH);
 
   always_comb begin
     table_occupied = 1'b0;
@@ -584,10 +597,11 @@ module dmt_upd_command
   assign upd_csr_command_error = command_error_q;
 
   // bundle controller
-  assign upd_bundle_req_valid = state_q == COMMAND_REQUEST;
+  // The controller starts a rollback walk on the count it holds in the cycle it
+  // takes FAIL or ABORT, so a request waits until the log register is empty.
+  assign upd_bundle_req_valid = state_q == COMMAND_REQUEST && !log_append_q && !log_cancel_q;
   assign upd_bundle_req = request_q;
 
-  assign upd_bundle_policy_write = policy_write_q;
   assign upd_bundle_policy_table = header.table_id;
   assign upd_bundle_policy = '{
           kind: miss_kind_e'(policy_argument.kind),
@@ -598,15 +612,44 @@ module dmt_upd_command
   // The sub-units run one at a time, so their log signals are merged by an
   // or, each record gated by its own append. The policy record stays zero and
   // only keeps the operation count.
-  assign upd_bundle_log_append = emupd_command_log_append || aclupd_command_log_append ||
+  assign log_append = emupd_command_log_append || aclupd_command_log_append ||
       lpmupd_command_log_append || policy_write_q;
-  assign upd_bundle_log_record = ({RECORD_W{emupd_command_log_append}} & emupd_command_log_record) |
+  assign log_record = ({RECORD_W{emupd_command_log_append}} & emupd_command_log_record) |
       ({RECORD_W{aclupd_command_log_append}} & aclupd_command_log_record) |
       ({RECORD_W{lpmupd_command_log_append}} & lpmupd_command_log_record);
-  assign upd_bundle_cancel = emupd_command_cancel || aclupd_command_cancel;
-  assign upd_bundle_cancel_index = ({LOG_INDEX_W{emupd_command_cancel}} &
-                                    emupd_command_cancel_index) |
-      ({LOG_INDEX_W{aclupd_command_cancel}} & aclupd_command_cancel_index);
+  assign log_cancel = emupd_command_cancel || aclupd_command_cancel;
+
+  // log register toward the controller
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_append_q  <= 1'b0;
+      log_cancel_q  <= 1'b0;
+      policy_held_q <= 1'b0;
+    end else begin
+      log_append_q  <= log_append;
+      log_cancel_q  <= log_cancel;
+      policy_held_q <= policy_write_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_append) begin
+      log_record_q <= log_record;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_cancel) begin
+      log_cancel_index_q <= ({LOG_INDEX_W{emupd_command_cancel}} & emupd_command_cancel_index) |
+          ({LOG_INDEX_W{aclupd_command_cancel}} & aclupd_command_cancel_index);
+    end
+  end
+
+  assign upd_bundle_log_append = log_append_q;
+  assign upd_bundle_log_record = log_record_q;
+  assign upd_bundle_cancel = log_cancel_q;
+  assign upd_bundle_cancel_index = log_cancel_index_q;
+  assign upd_bundle_policy_write = policy_held_q;
 
   // key selects
   always_comb begin
@@ -631,7 +674,7 @@ module dmt_upd_command
   assign command_emupd_delete = delete_q;
   assign command_emupd_table = EXACT_INDEX[header.table_id];
   assign command_emupd_key = key_words[EM_KEY_W_MAX-1:0];
-  assign command_emupd_log_index = bundle_upd_log_count[LOG_INDEX_W-1:0];
+  assign command_emupd_log_index = log_count[LOG_INDEX_W-1:0];
   assign command_emupd_action = '{
           goto_table: action_beat_1.goto_table,
           meta_value: action_beat_2.meta_value,
@@ -643,7 +686,7 @@ module dmt_upd_command
   assign command_aclupd_start = aclupd_start_q;
   assign command_aclupd_command = command_q;
   assign command_aclupd_log_full = log_full;
-  assign command_aclupd_log_index = bundle_upd_log_count[LOG_INDEX_W-1:0];
+  assign command_aclupd_log_index = log_count[LOG_INDEX_W-1:0];
 
   // route operation
   assign command_lpmupd_start = lpmupd_start_q;

@@ -28,7 +28,9 @@ module dmt_update_checker
     input bundle_state_e                     bundle_upd_state,
     input logic            [LOG_COUNT_W-1:0] bundle_upd_log_count,
     input logic                              upd_bundle_log_append,
+    input log_record_t                       upd_bundle_log_record,
     input logic                              upd_bundle_cancel,
+    input logic              [LOG_INDEX_W-1:0] upd_bundle_cancel_index,
     input logic                              upd_bundle_policy_write,
     input logic                              bundle_upd_walk_valid,
     input logic                              upd_bundle_walk_ready,
@@ -49,36 +51,46 @@ module dmt_update_checker
     input logic                                      upd_csr_init_done,
 
     // sub-unit internals
-    input logic     [  EM_TABLES-1:0][EM_BANKS-1:0] emupd_select,
-    input logic     [  EM_TABLES-1:0][EM_BANKS-1:0] walk_select,
-    input logic     [  EM_TABLES-1:0]               emupd_stash_select,
-    input logic     [  EM_TABLES-1:0]               walk_stash_select,
-    input logic     [  EM_TABLES-1:0]               walk_frees,
-    input logic                                     emupd_idle,
-    input logic                                     emupd_move,
-    input logic                                     emupd_start,
-    input logic                                     emupd_log_append,
-    input logic                                     emupd_cancel,
-    input logic                                     router_walk_ready,
-    input logic                                     aclupd_start,
-    input logic     [            7:0]               aclupd_opcode,
-    input logic                                     aclupd_idle,
-    input logic                                     aclupd_log_append,
-    input logic                                     aclupd_cancel,
-    input logic                                     aclupd_walk_ready,
-    input logic                                     lpmupd_start,
+    input logic        [  EM_TABLES-1:0][EM_BANKS-1:0] emupd_select,
+    input logic        [  EM_TABLES-1:0][EM_BANKS-1:0] walk_select,
+    input logic        [  EM_TABLES-1:0]               emupd_stash_select,
+    input logic        [  EM_TABLES-1:0]               walk_stash_select,
+    input logic        [  EM_TABLES-1:0]               walk_frees,
+    input logic                                        emupd_idle,
+    input logic                                        emupd_move,
+    input logic                                        emupd_start,
+    input logic                                        emupd_log_append,
+    input log_record_t                                 emupd_log_record,
+    input logic                                        emupd_cancel,
+    input logic        [LOG_INDEX_W-1:0]               emupd_cancel_index,
+    input logic        [LOG_INDEX_W-1:0]               emupd_log_index,
+    input logic                                        router_walk_ready,
+    input logic                                        aclupd_start,
+    input logic        [            7:0]               aclupd_opcode,
+    input logic                                        aclupd_idle,
+    input logic                                        aclupd_log_append,
+    input log_record_t                                 aclupd_log_record,
+    input logic                                        aclupd_cancel,
+    input logic        [LOG_INDEX_W-1:0]               aclupd_cancel_index,
+    input logic        [LOG_INDEX_W-1:0]               aclupd_log_index,
+    input logic                                        aclupd_log_full,
+    input logic                                        aclupd_walk_ready,
+    input logic                                        lpmupd_start,
     // the header and the first payload beat decide whether a route command is legal
     // verilator lint_off UNUSEDSIGNAL
-    input command_t                                 lpmupd_command,
+    input command_t                                    lpmupd_command,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                     lpmupd_idle,
-    input logic                                     lpmupd_log_append,
-    input logic                                     lpmupd_walk_ready,
-    input logic                                     lpmupd_releasing,
-    input logic     [TABLE_COUNT-1:0]               kb_select_write,
-    input logic     [ LPM_LEVELS-1:0]               upd_lpm_node_req_valid,
-    input logic                                     upd_lpm_result_req_valid,
-    input logic                                     upd_lpm_root_write
+    input logic                                        lpmupd_idle,
+    input logic                                        lpmupd_log_append,
+    input log_record_t                                 lpmupd_log_record,
+    input logic                                        lpmupd_log_full,
+    input logic                                        lpmupd_walk_ready,
+    input logic                                        lpmupd_releasing,
+    input logic                                        policy_write,
+    input logic        [TABLE_COUNT-1:0]               kb_select_write,
+    input logic        [ LPM_LEVELS-1:0]               upd_lpm_node_req_valid,
+    input logic                                        upd_lpm_result_req_valid,
+    input logic                                        upd_lpm_root_write
 );
 
   localparam int unsigned ORDER_DEPTH = 4;
@@ -141,6 +153,12 @@ module dmt_update_checker
   logic                           completion_new;
   logic                           rollback_closed;
   logic                           rollback_closed_q;
+
+  logic                           source_append;
+  log_record_t                    source_record;
+  logic                           source_cancel;
+  logic        [ LOG_INDEX_W-1:0] source_cancel_index;
+  logic        [ LOG_COUNT_W-1:0] appended_q;
 
   logic        [LPM_LENGTH_W-1:0] route_length;
   logic                           route_ipv6;
@@ -303,8 +321,82 @@ module dmt_update_checker
 
   a_log_single_source :
   assert property ($onehot0(
-      {emupd_log_append, aclupd_log_append, lpmupd_log_append}
+      {emupd_log_append, aclupd_log_append, lpmupd_log_append, policy_write}
   ) && !(emupd_cancel && aclupd_cancel));
+
+  // log register: every append and cancel of the sub-units reaches the
+  // controller exactly one cycle later, unchanged and in order
+  assign source_append = emupd_log_append || aclupd_log_append || lpmupd_log_append || policy_write;
+  assign source_cancel = emupd_cancel || aclupd_cancel;
+
+  always_comb begin
+    source_record = '0;
+    if (emupd_log_append) begin
+      source_record = emupd_log_record;
+    end else if (aclupd_log_append) begin
+      source_record = aclupd_log_record;
+    end else if (lpmupd_log_append) begin
+      source_record = lpmupd_log_record;
+    end
+  end
+
+  assign source_cancel_index = emupd_cancel ? emupd_cancel_index : aclupd_cancel_index;
+
+  a_log_append_passed :
+  assert property (source_append |=> upd_bundle_log_append && upd_bundle_log_record == $past(
+      source_record
+  ));
+
+  a_log_append_sourced :
+  assert property (upd_bundle_log_append |-> $past(source_append));
+
+  a_log_cancel_passed :
+  assert property (source_cancel |=> upd_bundle_cancel && upd_bundle_cancel_index == $past(
+      source_cancel_index
+  ));
+
+  a_log_cancel_sourced :
+  assert property (upd_bundle_cancel |-> $past(source_cancel));
+
+  a_log_policy_passed :
+  assert property (policy_write |=> upd_bundle_policy_write);
+
+  a_log_policy_sourced :
+  assert property (upd_bundle_policy_write |-> $past(policy_write));
+
+  // A closing or failing request starts the walk on the controller's count
+  // of that cycle, and a commit is accepted only once the engine is idle, so
+  // neither may meet a held append or cancel.
+  a_log_held_no_request :
+  assert property (request_accept |-> !upd_bundle_log_append && !upd_bundle_cancel);
+
+  a_log_held_not_idle :
+  assert property (upd_cmdrx_idle |-> !upd_bundle_log_append && !upd_bundle_cancel);
+
+  // appends of the open bundle, counted at the sub-units
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      appended_q <= '0;
+    end else if (bundle_upd_state != BUNDLE_OPEN) begin
+      appended_q <= '0;
+    end else if (source_append) begin
+      appended_q <= appended_q + 1'b1;
+    end
+  end
+
+  a_log_count_taken :
+  assert property (bundle_upd_state == BUNDLE_OPEN |->
+      bundle_upd_log_count + LOG_COUNT_W'(upd_bundle_log_append) == appended_q);
+
+  a_log_index_shown :
+  assert property (bundle_upd_state == BUNDLE_OPEN |->
+      emupd_log_index == appended_q[LOG_INDEX_W-1:0] &&
+      aclupd_log_index == appended_q[LOG_INDEX_W-1:0]);
+
+  a_log_full_shown :
+  assert property (bundle_upd_state == BUNDLE_OPEN |->
+      aclupd_log_full == (appended_q >= LOG_COUNT_W'(LOG_DEPTH)) &&
+      lpmupd_log_full == (appended_q >= LOG_COUNT_W'(LOG_DEPTH)));
 
   // a route command reaches its sub-unit only inside an open bundle with room in
   // the log, and only once the decode has found it well formed
@@ -596,7 +688,9 @@ bind dmt_update_engine dmt_update_checker u_dmt_update_checker (
     .bundle_upd_state        (bundle_upd_state),
     .bundle_upd_log_count    (bundle_upd_log_count),
     .upd_bundle_log_append   (upd_bundle_log_append),
+    .upd_bundle_log_record   (upd_bundle_log_record),
     .upd_bundle_cancel       (upd_bundle_cancel),
+    .upd_bundle_cancel_index (upd_bundle_cancel_index),
     .upd_bundle_policy_write (upd_bundle_policy_write),
     .bundle_upd_walk_valid   (bundle_upd_walk_valid),
     .upd_bundle_walk_ready   (upd_bundle_walk_ready),
@@ -621,20 +715,30 @@ bind dmt_update_engine dmt_update_checker u_dmt_update_checker (
     .emupd_move              (u_em_maint.u_em_update.write_move_q),
     .emupd_start             (command_emupd_start),
     .emupd_log_append        (emupd_command_log_append),
+    .emupd_log_record        (emupd_command_log_record),
     .emupd_cancel            (emupd_command_cancel),
+    .emupd_cancel_index      (emupd_command_cancel_index),
+    .emupd_log_index         (command_emupd_log_index),
     .router_walk_ready       (router_bundle_walk_ready),
     .aclupd_start            (command_aclupd_start),
     .aclupd_opcode           (command_aclupd_command.header.opcode),
     .aclupd_idle             (u_acl_update.operation_idle),
     .aclupd_log_append       (aclupd_command_log_append),
+    .aclupd_log_record       (aclupd_command_log_record),
     .aclupd_cancel           (aclupd_command_cancel),
+    .aclupd_cancel_index     (aclupd_command_cancel_index),
+    .aclupd_log_index        (command_aclupd_log_index),
+    .aclupd_log_full         (command_aclupd_log_full),
     .aclupd_walk_ready       (aclupd_bundle_walk_ready),
     .lpmupd_start            (command_lpmupd_start),
     .lpmupd_command          (command_lpmupd_command),
     .lpmupd_idle             (lpmupd_idle),
     .lpmupd_log_append       (lpmupd_command_log_append),
+    .lpmupd_log_record       (lpmupd_command_log_record),
+    .lpmupd_log_full         (command_lpmupd_log_full),
     .lpmupd_walk_ready       (bundle_lpmupd_walk_valid && lpmupd_walk_ready),
     .lpmupd_releasing        (lpmupd_releasing),
+    .policy_write            (u_command.policy_write_q),
     .kb_select_write         (upd_kb_select_write),
     .upd_lpm_node_req_valid  (upd_lpm_node_req_valid),
     .upd_lpm_result_req_valid(upd_lpm_result_req_valid),

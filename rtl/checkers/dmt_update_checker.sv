@@ -342,8 +342,9 @@ module dmt_update_checker
 
   assign source_cancel_index = emupd_cancel ? emupd_cancel_index : aclupd_cancel_index;
 
+  // a route record carries unknown bits in the fields of blocks it did not use
   a_log_append_passed :
-  assert property (source_append |=> upd_bundle_log_append && upd_bundle_log_record == $past(
+  assert property (source_append |=> upd_bundle_log_append && upd_bundle_log_record === $past(
       source_record
   ));
 
@@ -351,7 +352,7 @@ module dmt_update_checker
   assert property (upd_bundle_log_append |-> $past(source_append));
 
   a_log_cancel_passed :
-  assert property (source_cancel |=> upd_bundle_cancel && upd_bundle_cancel_index == $past(
+  assert property (source_cancel |=> upd_bundle_cancel && upd_bundle_cancel_index === $past(
       source_cancel_index
   ));
 

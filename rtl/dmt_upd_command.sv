@@ -248,6 +248,7 @@ module dmt_upd_command
   logic                                        log_cancel_q;
   logic             [         LOG_INDEX_W-1:0] log_cancel_index_q;
   logic                                        policy_held_q;
+  logic             [         LOG_COUNT_W-1:0] log_count_next_q;
   logic             [         LOG_COUNT_W-1:0] log_count;
 
   // command register
@@ -360,9 +361,10 @@ module dmt_upd_command
   end
 
   // dispatch
-  // An append held in the log register is counted here before the controller
-  // takes it, so that back-to-back appends get consecutive indices.
-  assign log_count = bundle_upd_log_count + LOG_COUNT_W'(log_append_q);
+  // While an append is held, the count it will give the controller is shown in
+  // place of the controller's own. That count is registered with the append,
+  // so no adder lies between the controller and the update units.
+  assign log_count = log_append_q ? log_count_next_q : bundle_upd_log_count;
   assign log_full  = log_count >= LOG_COUNT_W'(LOG_DEPTH);
 
   always_comb begin
@@ -634,7 +636,8 @@ module dmt_upd_command
 
   always_ff @(posedge clk) begin
     if (log_append) begin
-      log_record_q <= log_record;
+      log_record_q     <= log_record;
+      log_count_next_q <= log_count + 1'b1;
     end
   end
 

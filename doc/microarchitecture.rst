@@ -298,13 +298,14 @@ bundle_upd_walk_write           out    ``walk_write_t``, a whole entry word at a
 
 ``dmt_upd_command`` drives the append, record, cancel, cancel index and
 policy write from registers, one cycle after the update unit or the policy
-command that made them. The log index and log full that it passes to the
-update units count an append held in that register, so back-to-back appends
-get consecutive indices and LOG_FULL still comes on the 1,025th operation. A
-bundle request is not raised while an append or cancel is held, because the
-controller starts a rollback on its count of the cycle in which it takes FAIL
-or ABORT. A commit is accepted only when the update engine is idle, which is
-never the case while an append is held.
+command that made them. While an append is held, the log index and log full
+that it passes to the update units come from the count after that append,
+which is registered with it. Back-to-back appends therefore get consecutive
+indices, and LOG_FULL still comes on the 1,025th operation. A bundle request
+is not raised while an append or cancel is held, because the controller starts
+a rollback on its count of the cycle in which it takes FAIL or ABORT. A commit
+is accepted only when the update engine is idle, which is never the case while
+an append is held.
 
 A record of kind RECORD_EXACT holds the location and the entry's key and
 action. For a bank location ``slot[1:0]`` is the way. The controller updates

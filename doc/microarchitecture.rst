@@ -749,60 +749,101 @@ restore it.
 Paths across units
 ------------------
 
-Every layout unit has a maximum input delay of 400 ps and a maximum output
-delay of 400 ps on each port. A path that leaves a register of one unit,
-passes an input and an output of another unit with no register between them
-and ends at a register of a third is met only if its shares add up to the
-period of 1,667 ps. The units are those of the section on layout units.
+A path that leaves a register of one layout unit and ends at a register of
+another is met at the top only if the shares of every unit it passes and the
+wires between them add up to the period of 1,667 ps. Each unit's layout sees
+its own share through the delays on its ports. A port that is driven from a
+register or ends at one keeps the flat budgets (400 ps maximum input and
+output delay). A port on a path that passes through a unit from an input to
+an output with no register takes the budget that the rule below gives it. The
+units are those of the section on layout units.
 
-The table lists every path from an input to an output of a unit that has no
-register on it in the present RTL. The list was found by tracing the input
+Note that the flat budgets check a path between two units only at its ends.
+The source unit is allowed 1,267 ps to its output and the destination unit
+1,267 ps from its input, so such a path is timed whole only by full-size
+synthesis (``make synth``).
+
+Registered paths
+~~~~~~~~~~~~~~~~
+
+These paths crossed units without a register in an earlier form of the RTL
+and left less than 250 ps per border, so a register now cuts each of them:
+
+* The bundle walk holds its writes in a ring written on push alone, with the
+  header of the oldest write in a register that drives the port, so the walk
+  ready of the update engine reaches only narrow flops (downstream share
+  349 ps, from 911 ps).
+* The update engine takes the walk writes into a two-entry skid in
+  ``dmt_upd_status`` (section Update engine to bundle controller). The valid
+  of each unit, the write header, the ready and the held flag leave the skid
+  from registers, so the loops of the ACL and exact-match walk readies and the
+  route walk valid are cut.
+* The update command unit registers the log append, record, cancel, cancel
+  index and policy write of the update units toward the bundle controller.
+* The maintenance ready of every route level and of the route result memory
+  is a register set one cycle ahead (section Maintenance and root ports).
+
+The paths that these registers create cross one border each. Their shares,
+from ``make synth-paths``:
+
+=====================================================  ===================  ========  ==========
+path                                                   shares ps            sum ps    left ps
+=====================================================  ===================  ========  ==========
+ACL walk ready into the skid                           94 / 518 / 379       991       338 per
+                                                                                      border (2)
+exact-match walk ready into the skid                   94 / 380 / 380       854       406 per
+                                                                                      border (2)
+route walk ready into the skid                         477 / 377            854       813
+skid valid to the route space counts                   101 / 1,131          1,232     435
+bundle walk write into the skid                        415 / 201            616       1,051
+skid ready to the bundle walk                          100 / 354            454       1,213
+skid held flag to the bundle walk                      94 / 1,199           1,293     374
+log append of the route unit to the command register   439 / 493            932       735
+command register to the log count                      235 / 807            1,042     625
+command register to the cancel flags                   105 / 697            802       865
+route level ready to the copy steps (level 2, worst)   106 / 917            1,023     644
+root read look-ahead to level 0                        562 / 50             612       1,055
+level 7 read look-ahead to the result memory           885 / 49             934       733
+=====================================================  ===================  ========  ==========
+
+The first two rows still pass through a unit. The skid header reaches the ACL
+or exact-match unit, whose ready returns to the skid in the same cycle, so
+they cross two borders. The write data of the skid leaves ``dmt_upd_status``
+at 616 ps, because its head pointer drives some 456 loads, and its share in
+the receiving units was not timed.
+
+Paths through a unit
+~~~~~~~~~~~~~~~~~~~~
+
+The table lists the paths from an input to an output of a unit that have no
+register in the present RTL. The list was first found by tracing the input
 cone of every output of each unit's elaborated RTL in Yosys, stopping at
-registers and memories. The maintenance ready of the exact-match engines and
-ACL memories and the clear ready of the ACL memories leave their units from
-registers, so they no longer appear.
+registers and memories. The rows that the registers above removed were
+timed again with ``make synth-paths``, which reports no path for them. The
+trace itself was not repeated on the present RTL.
 
 The upstream share is the arrival at the output of the source unit. The
 feed-through share is the time from the input of the unit to its output. The
 downstream share is the time from the input of the destination unit to its
 register or macro pin, setup included. Wires between units are not counted.
 A block port is given the 400 ps of the block constraints. Every share is
-timed with an ideal clock and before repair, on the synthesis of
-``make synth-unit``. A bus takes one delay for all its bits, so the share of a
-bus port is that of its worst bit.
-
-The first three rows come from the endpoint report of ``make synth-unit``.
-Every other figure was timed path by path with ``make synth-paths``, with an
-upstream share as ``PATHS=:OUTPUT`` on the source module, a feed-through share
-as ``PATHS=INPUT:OUTPUT`` on the module of the row and a downstream share as
-``PATHS=INPUT:`` on the destination module (for example ``make synth-paths
-UNIT=dmt_acl_memory PATHS=init_memory_done_next:``). The route levels were
-run one by one with ``UNIT_PARAMETERS='LEVEL=l NODES=n'``, 1,024 nodes for
-level 0 and 2,048 for the others, and a ``PATHS_DIR`` of their own.
+timed with an ideal clock and before repair on the synthesis of ``make
+synth-unit``, path by path with ``make synth-paths``: an upstream share as
+``PATHS=:OUTPUT`` on the source module, a feed-through share as
+``PATHS=INPUT:OUTPUT`` and a downstream share as ``PATHS=INPUT:`` on the
+destination module (for example ``make synth-paths UNIT=dmt_acl_memory
+PATHS=init_memory_done_next:``). A bus takes the share of its worst bit.
 
 ========================  ================================  ==========================  ======================  ==========================  ========
 unit                      output and inputs                 upstream ps                 feed-through ps         downstream ps               sum ps
 ========================  ================================  ==========================  ======================  ==========================  ========
-``dmt_acl_update``        ``acl_upd_walk_ready`` from the   166 (bundle walk through    518, then at most 66    911 (bundle walk skid)      1,661
-                          walk                              ``dmt_upd_status``)         in ``dmt_upd_status``
-``dmt_em_maint``          ``router_bundle_walk_ready``      106 (exact-match ready),    at most 380, then at    911 (bundle walk skid)      at most
-                          from ``em_upd_req_ready`` and     127 (bundle walk)           most 66 in                                          1,484
-                          the walk                                                      ``dmt_upd_status``
-``dmt_upd_status``        ``upd_bundle_walk_ready`` from    477 (route walk ready)      at most 66              911 (bundle walk skid)      1,454
-                          the three walk readies and the
-                          walk
-``dmt_upd_status``        walk valid of the ACL and route   127 (walk valid), 104       26 (valid) and 39       980 (ACL router way         1,146 and
-                          units from the walk valid and     (walk kind)                 (kind) to the ACL       enables), 1,131 (route      1,291
-                          kind                                                          unit, 33 to the route   space counts)
-                                                                                        unit
 ``dmt_upd_status``        occupancy and stash counts to     177 (exact-match            22                      326 and 335 (``dmt_csr``    at most
                           ``dmt_csr`` and                   occupancy), 97                                      read data), 615             814
                           ``dmt_upd_command``               (exact-match stash use),                            (``dmt_upd_command``
                                                             124 (ACL occupancy), 155                            status)
                                                             (route count)
-``dmt_acl_control``       ``lookup_memory_start_s0`` from   432 (sequencer lookup       112                     248 (masked key)            792
-                          ``seq_acl_lookup_valid``          valid, 106 on tables 1
-                                                            and 5)
+``dmt_acl_control``       ``lookup_memory_start_s0`` from   106 (sequencer lookup       112                     248 (masked key)            466
+                          ``seq_acl_lookup_valid``          valid of tables 1 and 5)
 ``dmt_acl_control``       ``init_memory_done_next`` from    98 (clear ready of a        532                     59 (maintenance ready)      689
                           ``memory_init_ready``             memory)
 ``dmt_acl_control``       ``layout_memory_owner_write``     380 (owner write), 147      92 and 132              301 (mask register)         773
@@ -814,24 +855,12 @@ unit                      output and inputs                 upstream ps         
                           ``upd_acl_stash_mask``
 ``dmt_acl_control``       ``lookup_stash_committed_s2``     104 (flag owner parity)     44                      62 (committed register)     210
                           from ``bundle_acl_flag_parity``
-``dmt_lpm_level``         ``level_upd_req_ready`` of        103 to 107 (walk of the     115 to 283 (walk),      917 (copy step of           1,164 to
-                          levels 0 to 7 from the walk and   level above), 210 (root     152 to 378 (clear)      ``dmt_lpm_cow``)            1,447
-                          ``engine_level_clear``            walk, level 0), 152
-                                                            (clear)
-``dmt_lpm_result_table``  ``lpm_upd_result_req_ready``      106 (walk of level 7), 329  91 and 28               612 (copy issue step of     809 and
-                          from the walk and the init flag   (init flag)                                         ``dmt_lpm_cow``)            969
 ``dmt_lpm_root_table``    ``lpm_upd_root`` from             112 (root index register)   238                     260 (route walk state)      610
                           ``upd_lpm_root_index``
 ``dmt_bundle_ctrl``       ``bundle_upd_req_ready`` from     100 (request register)      73                      316 (``dmt_upd_command``    489
                           ``upd_bundle_req``                                                                    state)
-``dmt_upd_command``       log index and log full from       174 (log count)             22                      63 (ACL and route units),   259
+``dmt_upd_command``       log index and log full from       174 (log count)             59 to 97                63 (ACL and route units),   334
                           ``bundle_upd_log_count``                                                              62 (exact-match unit)
-``dmt_upd_command``       log append and record from        366 (exact-match), 419      209                     807 (log count, from the    1,454
-                          those of the three update units   (ACL), 439 (route)                                  append), 63 (log write
-                                                                                                                record)
-``dmt_upd_command``       cancel and cancel index from      363 (exact-match), 395      39                      697 (cancel flags, from     1,131
-                          those of the update units         (ACL)                                               the cancel), 588 (from
-                                                                                                                the index)
 ``dmt_upd_command``       ``upd_cmdrx_ready`` from          93 (init done of            27                      155 (FIFO count)            275
                           ``init_done``                     ``dmt_upd_status``)
 ``dmt_cmd_rx``            ``s_axis_cmd_tready`` from the    400 (block input), 299      352, 105 and 106        400 (block output)          1,152
@@ -850,9 +879,10 @@ unit                      output and inputs                 upstream ps         
                                                             registers
 ========================  ================================  ==========================  ======================  ==========================  ========
 
-The sum of a row with several sources is that of its longest path. The walk
-register of a level is timed on each of the eight levels. The outputs of the
-last two rows are read only by the bound checker of the ACL engine, so no
+The sum of a row with several sources is that of its longest path. The
+sequencer's lookup valid is a bus of one bit per table, and only the bits of
+tables 1 and 5 (106 ps) reach the ACL control unit. The outputs of the last
+two rows are read only by the bound checker of the ACL engine, so no
 register-to-register path of the block passes them, and they need no budget.
 
 Port budgets
@@ -860,8 +890,8 @@ Port budgets
 
 Each unit border that a path crosses is given a wire allowance of 200 ps, and
 the wire between a block port and a unit counts as a border. A path whose
-shares leave less than 250 ps per border must be registered and gets no
-budget. For every other path, the slack
+shares leave less than 250 ps per border must be registered. For every other
+path, the slack
 
 S = 1,667 ps - (sum of the shares) - 200 ps x (borders)
 
@@ -883,28 +913,20 @@ Each port of the path then gets a maximum delay:
 Where one port lies on several paths, the largest delay wins. Every other port
 keeps the flat 400 ps, and the minimum delays are not changed. The delays are
 listed in ``syn/pnr/ports.txt``, one row per port under the path that sets it.
-A bus port takes the delay of its tightest path for every bit. Note that a
-delay under 400 ps loosens the port, which happens where an upstream unit has
-much room (the walk inputs of ``dmt_upd_status`` and the walk input of level
-2).
+A bus port takes the delay of its tightest path for every bit, unless only
+some of its bits take the path, in which case those bits are named alone (the
+ACL bits of the sequencer's lookup valid). The four outputs of the update
+command unit on the log count path take the share of the slowest of them.
 
 The shares were taken under the flat port delays. Synthesis trades spare time
 for area, so a share with room under the flat delays may come out shorter
-once its port carries the budget. No run was made with the budgets in place.
-
-The walk ready paths of the first three rows are to be registered, so they
-are left out of the budgets. The table gives the budgets of every other path
-that keeps 250 ps per border, as upstream, feed-through and downstream, with
-the feed-through unit named alone. Paths that differ only in the input of the
-feed-through unit are given once.
+once its port carries the budget. The layout of a unit then adds its input
+and output buffers and the wires inside its die to its share, which the
+budget must also hold.
 
 ================  =====  =================  ==================================================================
 shares ps         S ps   budgets ps         path
 ================  =====  =================  ==================================================================
-127 / 26 / 980    134    172 / 71 / 1,024   ``dmt_bundle_ctrl`` ``bundle_upd_walk_valid``, ``dmt_upd_status``,
-                                            ``dmt_acl_update`` ``upd_acl_walk_valid``
-104 / 39 / 980    144    152 / 87 / 1,028   ``dmt_bundle_ctrl`` ``bundle_upd_walk_write``, ``dmt_upd_status``,
-                                            ``dmt_acl_update`` ``upd_acl_walk_valid``
 177 / 22 / 326    742    425 / 269 / 573    ``dmt_em_maint`` ``router_occupancy``, ``dmt_upd_status``,
                                             ``dmt_csr`` ``upd_csr_occupancy``
 177 / 22 / 615    453    328 / 173 / 766    ``dmt_em_maint`` ``router_occupancy``, ``dmt_upd_status``,
@@ -919,7 +941,7 @@ shares ps         S ps   budgets ps         path
                                             ``dmt_upd_command`` ``upd_command_occupancy``
 97 / 22 / 335     813    368 / 293 / 606    ``dmt_em_maint`` ``router_stash_used``, ``dmt_upd_status``,
                                             ``dmt_csr`` ``upd_csr_stash_used``
-432 / 112 / 248   475    591 / 270 / 406    ``dmt_sequencer`` ``seq_engine_lookup_valid``,
+106 / 112 / 248   801    373 / 379 / 515    ``dmt_sequencer`` ``seq_engine_lookup_valid[1]`` and ``[5]``,
                                             ``dmt_acl_control``, ``dmt_acl_memory`` ``lookup_memory_start_s0``
 98 / 532 / 59     578    291 / 725 / 251    ``dmt_acl_memory`` ``memory_init_ready``, ``dmt_acl_control``,
                                             ``dmt_acl_memory`` ``init_memory_done_next``
@@ -933,41 +955,12 @@ shares ps         S ps   budgets ps         path
                                             ``dmt_acl_stash`` ``layout_stash_mask_value``
 104 / 44 / 62     1,057  457 / 396 / 414    ``dmt_bundle_ctrl`` ``bundle_flag_parity``, ``dmt_acl_control``,
                                             ``dmt_acl_stash`` ``lookup_stash_committed_s2``
-103 / 144 / 917   103    138 / 178 / 951    ``dmt_lpm_level_1`` ``level_downstream_walk_c3``,
-                                            ``dmt_lpm_level_2``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-106 / 91 / 612    458    259 / 244 / 764    ``dmt_lpm_level_7`` ``level_downstream_walk_c3``,
-                                            ``dmt_lpm_result_table``, ``dmt_lpm_update``
-                                            ``lpm_upd_result_req_ready``
-329 / 28 / 612    298    429 / 127 / 711    ``dmt_lpm_root_table`` ``root_engine_init_done``,
-                                            ``dmt_lpm_result_table``, ``dmt_lpm_update``
-                                            ``lpm_upd_result_req_ready``
 112 / 238 / 260   657    331 / 457 / 479    ``dmt_lpm_update`` ``upd_lpm_root_index``, ``dmt_lpm_root_table``,
                                             ``dmt_lpm_update`` ``lpm_upd_root``
 100 / 73 / 316    778    360 / 332 / 575    ``dmt_upd_command`` ``upd_bundle_req``, ``dmt_bundle_ctrl``,
                                             ``dmt_upd_command`` ``bundle_upd_req_ready``
-174 / 22 / 63     1,008  510 / 358 / 399    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
-                                            ``dmt_acl_update`` ``upd_acl_log_full``
-174 / 22 / 63     1,008  510 / 358 / 399    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
-                                            ``dmt_acl_update`` ``upd_acl_log_index``
-174 / 22 / 63     1,008  510 / 358 / 399    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
-                                            ``dmt_lpm_update`` ``upd_lpm_log_full``
-174 / 22 / 62     1,009  511 / 358 / 398    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
-                                            ``dmt_em_maint`` ``command_emupd_log_index``
-366 / 209 / 63    629    576 / 419 / 272    ``dmt_em_maint`` ``emupd_command_log_record``,
-                                            ``dmt_upd_command``, ``dmt_bundle_ctrl`` ``upd_bundle_log_record``
-419 / 209 / 63    576    611 / 401 / 255    ``dmt_acl_update`` ``acl_upd_log_record``, ``dmt_upd_command``,
-                                            ``dmt_bundle_ctrl`` ``upd_bundle_log_record``
-439 / 208 / 63    557    625 / 394 / 248    ``dmt_lpm_update`` ``lpm_upd_log_record``, ``dmt_upd_command``,
-                                            ``dmt_bundle_ctrl`` ``upd_bundle_log_record``
-363 / 39 / 697    168    419 / 95 / 753     ``dmt_em_maint`` ``emupd_command_cancel``, ``dmt_upd_command``,
-                                            ``dmt_bundle_ctrl`` ``upd_bundle_cancel``
-363 / 39 / 588    277    456 / 131 / 680    ``dmt_em_maint`` ``emupd_command_cancel_index``,
-                                            ``dmt_upd_command``, ``dmt_bundle_ctrl``
-                                            ``upd_bundle_cancel_index``
-395 / 39 / 697    136    441 / 84 / 742     ``dmt_acl_update`` ``acl_upd_cancel``, ``dmt_upd_command``,
-                                            ``dmt_bundle_ctrl`` ``upd_bundle_cancel``
-395 / 39 / 588    245    477 / 121 / 669    ``dmt_acl_update`` ``acl_upd_cancel_index``, ``dmt_upd_command``,
-                                            ``dmt_bundle_ctrl`` ``upd_bundle_cancel_index``
+174 / 97 / 63     933    485 / 408 / 374    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
+                                            the log full and log index inputs of the three update units
 93 / 27 / 155     992    424 / 358 / 485    ``dmt_upd_status`` ``upd_csr_init_done``, ``dmt_upd_command``,
                                             ``dmt_cmd_rx`` ``upd_cmdrx_ready``
 400 / 352 / 400   115    400 / 467 / 400    block input, ``dmt_cmd_rx``, block output
@@ -980,97 +973,22 @@ shares ps         S ps   budgets ps         path
                                             ``dmt_bundle_ctrl`` ``cmdrx_bundle_commit_accept``
 198 / 229 / 91    749    448 / 479 / 340    ``dmt_upd_command`` ``upd_cmdrx_idle``, ``dmt_cmd_rx``,
                                             ``dmt_bundle_ctrl`` ``cmdrx_bundle_commit_accept``
-98 / 538 / 456    175    157 / 596 / 514    ``dmt_bundle_ctrl`` ``bundle_lpm_flip``, ``dmt_lpm_update``,
-                                            ``dmt_upd_command`` ``lpmupd_command_releasing``
-98 / 538 / 456    175    157 / 596 / 514    ``dmt_bundle_ctrl`` ``bundle_lpm_discard``, ``dmt_lpm_update``,
-                                            ``dmt_upd_command`` ``lpmupd_command_releasing``
-98 / 23 / 383     763    353 / 277 / 637    ``dmt_bundle_ctrl`` ``bundle_lpm_flip``, ``dmt_lpm_update``,
-                                            ``dmt_lpm_root_table`` ``upd_lpm_root_flip``
-98 / 23 / 218     928    408 / 332 / 527    ``dmt_bundle_ctrl`` ``bundle_lpm_flip``, ``dmt_lpm_update``,
-                                            ``dmt_lpm_root_table`` ``upd_lpm_root_discard``
-98 / 23 / 383     763    353 / 277 / 637    ``dmt_bundle_ctrl`` ``bundle_lpm_discard``, ``dmt_lpm_update``,
-                                            ``dmt_lpm_root_table`` ``upd_lpm_root_flip``
-98 / 23 / 218     928    408 / 332 / 527    ``dmt_bundle_ctrl`` ``bundle_lpm_discard``, ``dmt_lpm_update``,
-                                            ``dmt_lpm_root_table`` ``upd_lpm_root_discard``
+98 / 538 / 456    175    157 / 596 / 514    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
+                                            ``dmt_lpm_update``, ``dmt_upd_command`` ``lpmupd_command_releasing``
+98 / 23 / 383     763    353 / 277 / 637    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
+                                            ``dmt_lpm_update``, ``dmt_lpm_root_table`` ``upd_lpm_root_flip``
+98 / 23 / 218     928    408 / 332 / 527    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
+                                            ``dmt_lpm_update``, ``dmt_lpm_root_table`` ``upd_lpm_root_discard``
 ================  =====  =================  ==================================================================
 
-These paths leave less than 250 ps per border and must be registered. They
-have no budget, and their ports keep 400 ps unless another path sets them.
-The route walk valid reaches the space counts of the route update unit, the
-ready of every route level reaches the copy steps of ``dmt_lpm_cow`` (917 ps
-on the worst bit, so only the walk path of level 2 passes), and the log append
-reaches the log count of the bundle controller through a fan-out of 239.
-
-Timed bit by bit, the copy steps behind ``lpm_upd_node_req_ready`` take
-905 ps for level 0, 652 ps for level 1, 917 ps for level 2 and 603 to 616 ps
-for levels 3 to 7. With a delay for each bit, every path of levels 3 to 7 and
-the walk path of level 1 would pass, and both paths of level 0 and the clear
-paths of levels 1 and 2 would still fail. The port table gives one delay for a
-whole bus, so it cannot hold these.
-
-================  ======  ==========  ==================================================================
-shares ps         sum ps  per border  path
-================  ======  ==========  ==================================================================
-127 / 33 / 1,131  1,291   188         ``dmt_bundle_ctrl`` ``bundle_upd_walk_valid``, ``dmt_upd_status``,
-                                      ``dmt_lpm_update`` ``upd_lpm_walk_valid``
-104 / 33 / 1,131  1,268   199.5       ``dmt_bundle_ctrl`` ``bundle_upd_walk_write``, ``dmt_upd_status``,
-                                      ``dmt_lpm_update`` ``upd_lpm_walk_valid``
-210 / 115 / 917   1,242   212.5       ``dmt_lpm_root_table`` ``root_level_walk_s2``,
-                                      ``dmt_lpm_level_0``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-152 / 152 / 917   1,221   223         ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_0``,
-                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-105 / 283 / 917   1,305   181         ``dmt_lpm_level_0`` ``level_downstream_walk_c3``,
-                                      ``dmt_lpm_level_1``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-152 / 378 / 917   1,447   110         ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_1``,
-                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-152 / 157 / 917   1,226   220.5       ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_2``,
-                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-107 / 268 / 917   1,292   187.5       ``dmt_lpm_level_2`` ``level_downstream_walk_c3``,
-                                      ``dmt_lpm_level_3``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-152 / 361 / 917   1,430   118.5       ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_3``,
-                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-104 / 269 / 917   1,290   188.5       ``dmt_lpm_level_3`` ``level_downstream_walk_c3``,
-                                      ``dmt_lpm_level_4``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-152 / 364 / 917   1,433   117         ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_4``,
-                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-103 / 260 / 917   1,280   193.5       ``dmt_lpm_level_4`` ``level_downstream_walk_c3``,
-                                      ``dmt_lpm_level_5``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-152 / 354 / 917   1,423   122         ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_5``,
-                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-107 / 261 / 917   1,285   191         ``dmt_lpm_level_5`` ``level_downstream_walk_c3``,
-                                      ``dmt_lpm_level_6``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-152 / 353 / 917   1,422   122.5       ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_6``,
-                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-103 / 271 / 917   1,291   188         ``dmt_lpm_level_6`` ``level_downstream_walk_c3``,
-                                      ``dmt_lpm_level_7``, ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-152 / 365 / 917   1,434   116.5       ``dmt_lpm_root_table`` ``root_level_clear``, ``dmt_lpm_level_7``,
-                                      ``dmt_lpm_update`` ``lpm_upd_node_req_ready``
-366 / 209 / 807   1,382   142.5       ``dmt_em_maint`` ``emupd_command_log_append``,
-                                      ``dmt_upd_command``, ``dmt_bundle_ctrl`` ``upd_bundle_log_append``
-419 / 209 / 807   1,435   116         ``dmt_acl_update`` ``acl_upd_log_append``, ``dmt_upd_command``,
-                                      ``dmt_bundle_ctrl`` ``upd_bundle_log_append``
-439 / 208 / 807   1,454   106.5       ``dmt_lpm_update`` ``lpm_upd_log_append``, ``dmt_upd_command``,
-                                      ``dmt_bundle_ctrl`` ``upd_bundle_log_append``
-================  ======  ==========  ==================================================================
-
-The ACL router takes a walk write only into an empty memory register while
-no write of its table is held, so the ACL walk ready no longer depends on the
-ready of the ACL memories. Its feed-through share is 518 ps (``make
-synth-unit``), and with the walk input that reaches the ACL update unit
-through ``dmt_upd_status`` the path keeps 6 ps for wires. The rule lengthens
-the next open after an ACL-only commit of 1,024 operations from 1,138 to
-1,472 cycles (``make test``, top_reopen_acl, bound 2,304). The exact-match
-walk ready keeps at least 183 ps for wires. The bundle walk could also load
-the wide data of its skid register on register state alone, as the route
-copy requests do, which would give both walk readies more room; that has not
-been made.
-
-Full-size synthesis builds the logic across the unit borders, where these
-paths are timed as a whole. The ACL router registers the count enables of
-its occupancy counters, so the counts follow an accepted write one cycle
-later and no request decode of the ACL update unit reaches their adders.
-With that register and the walk rule ``make synth`` meets the clock with
-45 ps to spare, and the latest path lies in the route update unit, from an array count of the route walk to its job register.
+Full-size synthesis builds the logic across the unit borders, where every
+path is timed as a whole. The ACL router registers the count enables of its
+occupancy counters, so the counts follow an accepted write one cycle later and
+no request decode of the ACL update unit reaches their adders. The ACL router
+also takes a walk write only into an empty memory register while no write of
+its table is held, so the ACL walk ready does not depend on the ready of the
+ACL memories. That rule lengthens the next open after an ACL-only commit of
+1,024 operations to 1,472 cycles (``make test``, top_reopen_acl, bound 2,304).
 
 Large flop groups
 -----------------

@@ -152,12 +152,12 @@ named.
      - serious
      - The ACL router takes a walk write only into an empty memory register
        while no write of its table is held, which gives a feed-through of
-       518 ps. With the walk input of the ACL update unit, which arrives
-       through ``dmt_upd_status`` at 166 ps, the path takes 1,661 ps. The
-       next open after an ACL-only commit of 1,024 operations then takes
-       1,472 cycles, inside the bound of 2,304. The layout constraints still
-       give every port the flat 400 ps, not the shares of this path.
-     - ``make synth`` (met with 45 ps to spare), ``top_reopen_acl``, the
+       518 ps. The bundle walk holds its writes in a ring whose ready reaches
+       only narrow flops, and the update engine takes the writes into a
+       registered skid, so the walk ready now crosses two borders with
+       338 ps left for each. The next open after an ACL-only commit of 1,024
+       operations takes 1,472 cycles, inside the bound of 2,304.
+     - ``top_reopen_acl``, the ``top_walk_*`` rows, the walk proof, the
        microarchitecture, section "Paths across units".
    * - An ACL_ADD completes OK and the host reads ACL_MASK_OCCUPANCY of the
        rule's mask in the cycle in which the completion is transferred. The
@@ -291,3 +291,23 @@ redesigned and the new plan was reviewed again in the same way.
        gives the free count of an idle memory.
      - The interface specification, section "Route table";
        ``top_trie_failed_first_order``, ``top_trie_history``.
+
+Review of the layout registers
+------------------------------
+
+The registers that cut the paths across layout units were read by a reviewer
+who had no part in them, with the interface specification and the
+microarchitecture: the bundle walk ring, the walk skid of the update engine
+with its held flag, the log register of the update command unit and the
+registered maintenance readies of the route memories. The reviewer worked
+the ring and the skid at every fill level with and without a push in the
+same cycle, the end of a walk against the route flip, a waiting OPEN and the
+ABORT or failed-CLOSE completion, a held append at every point where a
+command can finish, FAIL and ABORT behind a held append, back-to-back
+appends and the LOG_FULL boundary, and the route ready around a lookup read
+and the end of the clear. No failing case was found. The cases are covered
+by the bound checkers of the four changes, the walk proof (tasks ``walk`` and
+``walk_cover``) and the rows ``bundle_s1``, ``bundle_s2``, ``upd_protocol``,
+``top_walk_commit``, ``top_walk_abort``, ``top_walk_fail``,
+``top_walk_stall``, ``top_reopen``, ``top_reset_walks``, ``top_route_mix``
+and ``lpm_x``.

@@ -888,12 +888,12 @@ register-to-register path of the block passes them, and they need no budget.
 Port budgets
 ~~~~~~~~~~~~
 
-Each unit border that a path crosses is given a wire allowance of 200 ps, and
+Each unit border that a path crosses is given a wire allowance of 150 ps, and
 the wire between a block port and a unit counts as a border. A path whose
 shares leave less than 250 ps per border must be registered. For every other
 path, the slack
 
-S = 1,667 ps - (sum of the shares) - 200 ps x (borders)
+S = 1,667 ps - (sum of the shares) - 150 ps x (borders)
 
 is split equally among the layout units of the path, so each unit's budget is
 its share plus S divided by the number of units, and the budgets and the wire
@@ -921,63 +921,68 @@ command unit on the log count path take the share of the slowest of them.
 The shares were taken under the flat port delays. Synthesis trades spare time
 for area, so a share with room under the flat delays may come out shorter
 once its port carries the budget. The layout of a unit then adds its input
-and output buffers and the wires inside its die to its share, which the
-budget must also hold.
+and output buffers, the wires inside its die and the spread of its clock
+leaves around the assumed insertion delay to its share, which the budget must
+also hold. The allowance was first 200 ps, which left a unit on the tightest
+paths about 60 ps for these (the flip and discard outputs of the bundle
+controller missed their budget by 24 ps from a register, and an owner mask
+input of the ACL memory by 31 ps). At 150 ps every budget grows or stays,
+so a layout that met the earlier budgets also meets these.
 
 ================  =====  =================  ==================================================================
 shares ps         S ps   budgets ps         path
 ================  =====  =================  ==================================================================
-177 / 22 / 326    742    425 / 269 / 573    ``dmt_em_maint`` ``router_occupancy``, ``dmt_upd_status``,
+177 / 22 / 326    842    458 / 303 / 606    ``dmt_em_maint`` ``router_occupancy``, ``dmt_upd_status``,
                                             ``dmt_csr`` ``upd_csr_occupancy``
-177 / 22 / 615    453    328 / 173 / 766    ``dmt_em_maint`` ``router_occupancy``, ``dmt_upd_status``,
+177 / 22 / 615    553    362 / 206 / 799    ``dmt_em_maint`` ``router_occupancy``, ``dmt_upd_status``,
                                             ``dmt_upd_command`` ``upd_command_occupancy``
-124 / 22 / 326    795    389 / 287 / 591    ``dmt_acl_update`` ``acl_upd_occupancy``, ``dmt_upd_status``,
+124 / 22 / 326    895    423 / 320 / 624    ``dmt_acl_update`` ``acl_upd_occupancy``, ``dmt_upd_status``,
                                             ``dmt_csr`` ``upd_csr_occupancy``
-124 / 22 / 615    506    293 / 191 / 783    ``dmt_acl_update`` ``acl_upd_occupancy``, ``dmt_upd_status``,
+124 / 22 / 615    606    326 / 224 / 817    ``dmt_acl_update`` ``acl_upd_occupancy``, ``dmt_upd_status``,
                                             ``dmt_upd_command`` ``upd_command_occupancy``
-155 / 22 / 326    764    410 / 277 / 580    ``dmt_lpm_update`` ``lpm_upd_route_count``, ``dmt_upd_status``,
+155 / 22 / 326    864    443 / 310 / 614    ``dmt_lpm_update`` ``lpm_upd_route_count``, ``dmt_upd_status``,
                                             ``dmt_csr`` ``upd_csr_occupancy``
-155 / 22 / 615    475    314 / 180 / 773    ``dmt_lpm_update`` ``lpm_upd_route_count``, ``dmt_upd_status``,
+155 / 22 / 615    575    347 / 214 / 806    ``dmt_lpm_update`` ``lpm_upd_route_count``, ``dmt_upd_status``,
                                             ``dmt_upd_command`` ``upd_command_occupancy``
-97 / 22 / 335     813    368 / 293 / 606    ``dmt_em_maint`` ``router_stash_used``, ``dmt_upd_status``,
+97 / 22 / 335     913    402 / 326 / 639    ``dmt_em_maint`` ``router_stash_used``, ``dmt_upd_status``,
                                             ``dmt_csr`` ``upd_csr_stash_used``
-106 / 112 / 248   801    373 / 379 / 515    ``dmt_sequencer`` ``seq_engine_lookup_valid[1]`` and ``[5]``,
+106 / 112 / 248   901    407 / 412 / 548    ``dmt_sequencer`` ``seq_engine_lookup_valid[1]`` and ``[5]``,
                                             ``dmt_acl_control``, ``dmt_acl_memory`` ``lookup_memory_start_s0``
-98 / 532 / 59     578    291 / 725 / 251    ``dmt_acl_memory`` ``memory_init_ready``, ``dmt_acl_control``,
+98 / 532 / 59     678    324 / 758 / 285    ``dmt_acl_memory`` ``memory_init_ready``, ``dmt_acl_control``,
                                             ``dmt_acl_memory`` ``init_memory_done_next``
-380 / 92 / 301    494    545 / 257 / 465    ``dmt_acl_update`` ``upd_acl_owner_write``, ``dmt_acl_control``,
+380 / 92 / 301    594    578 / 290 / 499    ``dmt_acl_update`` ``upd_acl_owner_write``, ``dmt_acl_control``,
                                             ``dmt_acl_memory`` ``layout_memory_owner_write``
-147 / 132 / 301   687    376 / 361 / 530    ``dmt_acl_update`` ``upd_acl_owner_memory``, ``dmt_acl_control``,
+147 / 132 / 301   787    410 / 394 / 563    ``dmt_acl_update`` ``upd_acl_owner_memory``, ``dmt_acl_control``,
                                             ``dmt_acl_memory`` ``layout_memory_owner_write``
-133 / 560 / 83    491    297 / 724 / 246    ``dmt_acl_update`` ``upd_acl_owner``, ``dmt_acl_control``,
+133 / 560 / 83    591    330 / 757 / 280    ``dmt_acl_update`` ``upd_acl_owner``, ``dmt_acl_control``,
                                             ``dmt_acl_memory`` ``layout_memory_owner_mask``
-98 / 553 / 71     545    280 / 735 / 252    ``dmt_acl_update`` ``upd_acl_stash_mask``, ``dmt_acl_control``,
+98 / 553 / 71     645    313 / 768 / 286    ``dmt_acl_update`` ``upd_acl_stash_mask``, ``dmt_acl_control``,
                                             ``dmt_acl_stash`` ``layout_stash_mask_value``
-104 / 44 / 62     1,057  457 / 396 / 414    ``dmt_bundle_ctrl`` ``bundle_flag_parity``, ``dmt_acl_control``,
+104 / 44 / 62     1,157  490 / 430 / 447    ``dmt_bundle_ctrl`` ``bundle_flag_parity``, ``dmt_acl_control``,
                                             ``dmt_acl_stash`` ``lookup_stash_committed_s2``
-112 / 238 / 260   657    331 / 457 / 479    ``dmt_lpm_update`` ``upd_lpm_root_index``, ``dmt_lpm_root_table``,
+112 / 238 / 260   757    365 / 490 / 512    ``dmt_lpm_update`` ``upd_lpm_root_index``, ``dmt_lpm_root_table``,
                                             ``dmt_lpm_update`` ``lpm_upd_root``
-100 / 73 / 316    778    360 / 332 / 575    ``dmt_upd_command`` ``upd_bundle_req``, ``dmt_bundle_ctrl``,
+100 / 73 / 316    878    393 / 366 / 608    ``dmt_upd_command`` ``upd_bundle_req``, ``dmt_bundle_ctrl``,
                                             ``dmt_upd_command`` ``bundle_upd_req_ready``
-174 / 97 / 63     933    485 / 408 / 374    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
+174 / 97 / 63     1,033  519 / 441 / 407    ``dmt_bundle_ctrl`` ``bundle_upd_log_count``, ``dmt_upd_command``,
                                             the log full and log index inputs of the three update units
-93 / 27 / 155     992    424 / 358 / 485    ``dmt_upd_status`` ``upd_csr_init_done``, ``dmt_upd_command``,
+93 / 27 / 155     1,092  457 / 391 / 519    ``dmt_upd_status`` ``upd_csr_init_done``, ``dmt_upd_command``,
                                             ``dmt_cmd_rx`` ``upd_cmdrx_ready``
-400 / 352 / 400   115    400 / 467 / 400    block input, ``dmt_cmd_rx``, block output
-299 / 105 / 400   463    531 / 336 / 400    ``dmt_cpl_tx`` ``cpltx_cmdrx_room``, ``dmt_cmd_rx``, block output
-198 / 106 / 400   563    480 / 387 / 400    ``dmt_upd_command`` ``upd_cmdrx_idle``, ``dmt_cmd_rx``, block
+400 / 352 / 400   215    400 / 567 / 400    block input, ``dmt_cmd_rx``, block output
+299 / 105 / 400   563    581 / 386 / 400    ``dmt_cpl_tx`` ``cpltx_cmdrx_room``, ``dmt_cmd_rx``, block output
+198 / 106 / 400   663    530 / 437 / 400    ``dmt_upd_command`` ``upd_cmdrx_idle``, ``dmt_cmd_rx``, block
                                             output
-400 / 475 / 91    301    400 / 626 / 241    block input, ``dmt_cmd_rx``, ``dmt_bundle_ctrl``
+400 / 475 / 91    401    400 / 676 / 291    block input, ``dmt_cmd_rx``, ``dmt_bundle_ctrl``
                                             ``cmdrx_bundle_commit_accept``
-299 / 228 / 91    649    516 / 444 / 307    ``dmt_cpl_tx`` ``cpltx_cmdrx_room``, ``dmt_cmd_rx``,
+299 / 228 / 91    749    549 / 478 / 340    ``dmt_cpl_tx`` ``cpltx_cmdrx_room``, ``dmt_cmd_rx``,
                                             ``dmt_bundle_ctrl`` ``cmdrx_bundle_commit_accept``
-198 / 229 / 91    749    448 / 479 / 340    ``dmt_upd_command`` ``upd_cmdrx_idle``, ``dmt_cmd_rx``,
+198 / 229 / 91    849    481 / 512 / 374    ``dmt_upd_command`` ``upd_cmdrx_idle``, ``dmt_cmd_rx``,
                                             ``dmt_bundle_ctrl`` ``cmdrx_bundle_commit_accept``
-98 / 538 / 456    175    157 / 596 / 514    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
+98 / 538 / 456    275    190 / 630 / 547    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
                                             ``dmt_lpm_update``, ``dmt_upd_command`` ``lpmupd_command_releasing``
-98 / 23 / 383     763    353 / 277 / 637    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
+98 / 23 / 383     863    386 / 311 / 670    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
                                             ``dmt_lpm_update``, ``dmt_lpm_root_table`` ``upd_lpm_root_flip``
-98 / 23 / 218     928    408 / 332 / 527    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
+98 / 23 / 218     1,028  441 / 366 / 560    ``dmt_bundle_ctrl`` ``bundle_lpm_flip`` or ``bundle_lpm_discard``,
                                             ``dmt_lpm_update``, ``dmt_lpm_root_table`` ``upd_lpm_root_discard``
 ================  =====  =================  ==================================================================
 

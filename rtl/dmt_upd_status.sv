@@ -85,6 +85,10 @@ module dmt_upd_status
   walk_header_t                                       header_kept;
   walk_header_t                                       header_taken;
   walk_header_t                                       head_header_q;
+  em_entry_t                                          second_entry;
+  em_entry_t                                          entry_kept;
+  em_entry_t                                          entry_taken;
+  em_entry_t                                          head_entry_q;
 
   logic         [ ACL_TABLES-1:0][  STASH_USED_W-1:0] acl_stash_used_q;
   logic         [TABLE_COUNT-1:0][EM_OCCUPANCY_W-1:0] table_occupancy;
@@ -107,8 +111,10 @@ module dmt_upd_status
       (skid_route_valid_q && lpmupd_walk_ready);
 
   // The unit readies only choose between two next values of the count, the
-  // valids and the head header, never the wide entries. Each unit gets a
-  // valid flop of its own kind, and the held flop goes to the bundle walk.
+  // valids, the head header and the head entry. Each unit gets a valid flop of
+  // its own kind, and the held flop goes to the bundle walk. The head entry
+  // has a register of its own, because the entry read through the head
+  // pointer reached the space counts of the route unit too late.
   assign skid_count_kept = skid_count_q + 2'(skid_push);
   assign skid_count_taken = skid_count_kept - 2'd1;
 
@@ -116,6 +122,19 @@ module dmt_upd_status
   assign second_header = skid_write_q[!skid_head_q][$bits(walk_write_t)-1:$bits(em_entry_t)];
   assign header_kept = skid_count_q != '0 ? head_header_q : input_header;
   assign header_taken = skid_count_q == 2'd2 ? second_header : input_header;
+
+  assign second_entry = skid_write_q[!skid_head_q].entry;
+  assign entry_kept = skid_count_q != '0 ? head_entry_q : bundle_upd_walk_write.entry;
+  assign entry_taken = skid_count_q == 2'd2 ? second_entry : bundle_upd_walk_write.entry;
+
+  // head entry, data only
+  always_ff @(posedge clk) begin
+    if (skid_pop) begin
+      head_entry_q <= entry_taken;
+    end else begin
+      head_entry_q <= entry_kept;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,7 +196,7 @@ module dmt_upd_status
     bundle_units_walk_write.bank     = head_header_q.bank;
     bundle_units_walk_write.bucket   = head_header_q.bucket;
     bundle_units_walk_write.slot     = head_header_q.slot;
-    bundle_units_walk_write.entry    = skid_write_q[skid_head_q].entry;
+    bundle_units_walk_write.entry    = head_entry_q;
   end
 
   assign upd_bundle_walk_ready    = skid_ready_q;

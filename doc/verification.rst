@@ -77,7 +77,9 @@ ACL placement and capacity                     top_acl_capacity, top_acl_capacit
 longest prefix match, IPv4 and IPv6            top_route_mix, top_route_cover               ``route_ipv4.*``,
                                                                                             ``route_ipv6.*``
 key selects and layout commands                top_layout, top_acl_layout                   ``status.busy``
-bundles with commit, abort and failure         top_failed_bundles, top_random_traffic       ``bundle_end.*``
+bundles with commit, abort and failure         top_failed_bundles, top_random_traffic,      ``bundle_end.*``
+                                               top_walk_commit, top_walk_abort,
+                                               top_walk_fail, top_walk_stall
 completion statuses                            top_failed_bundles, top_acl, top_layout,     ``status.*``
                                                top_route_exhaust
 commit point                                   top_commit_timing, top_route_commit,         ``commit_offset.*``

@@ -1,38 +1,7 @@
 # tools/flow.mk passes the settings as SYNTH_* variables of the environment
 
-set top $env(SYNTH_TOP)
-set out_dir $env(SYNTH_OUT_DIR)
-
-foreach lib $env(SYNTH_LIBS) {
-  read_liberty $lib
-}
-set_dont_use $env(SYNTH_DONT_USE)
-
-# file list: one source a line, // comments
-set sources {}
-set list_file [open $env(SYNTH_FILELIST)]
-foreach line [split [read $list_file] "\n"] {
-  regsub {//.*} $line {} line
-  set line [string trim $line]
-  if {$line ne ""} {
-    lappend sources $line
-  }
-}
-close $list_file
-set parameters {}
-if {[info exists env(SYNTH_PARAMETERS)]} {
-  foreach parameter $env(SYNTH_PARAMETERS) {
-    lappend parameters -parameter $parameter
-  }
-}
-read_rtl -top $top {*}$parameters {*}$sources
-
 # the settings of tools/synth.tcl, so the paths are those of make synth-unit
-set_keep_hierarchy -all -across
-set_reset_inputs $env(SYNTH_RESET)
-set_design_rules -same_polarity
-set_thread_count $env(SYNTH_THREADS)
-read_sdc $env(SYNTH_SDC)
+source [file join [file dirname [info script]] synth_read.tcl]
 
 synthesize
 report_results

@@ -545,11 +545,17 @@ task dmt_test::route_copy_reset(inout key_t keys[$], inout int tables[$]);
   $display("MEASURE reset_walks route add_cycles quickest=%0d slowest=%0d", quickest, slowest);
   keys.delete();
   tables.delete();
-  add = send(make_route_add(make_route(vrfs[0], 1, 64, {$urandom(), $urandom()})), 1'b1);
-  while (!add.accepted) @(posedge vif.clk);
-  at = add.last_cycle + $urandom_range(quickest / 4, quickest - 4);
-  while (env.cycle < at && !add.done) @(posedge vif.clk);
-  if (add.done) dmt_report::error("the route add finished before the reset");
+  // An add can be quicker than the quickest of the eight above, so an add that
+  // ends before the chosen cycle is followed by another one, up to eight.
+  for (int attempt = 0; attempt < 8; attempt++) begin
+    add = send(make_route_add(make_route(vrfs[0], 1, 64, {$urandom(), $urandom()})), 1'b1);
+    while (!add.accepted) @(posedge vif.clk);
+    at = add.last_cycle + $urandom_range(quickest / 4, quickest - 4);
+    while (env.cycle < at && !add.done) @(posedge vif.clk);
+    if (!add.done) break;
+    $display("MEASURE reset_walks route add_done_before_reset attempt=%0d", attempt);
+  end
+  if (add.done) dmt_report::error("every route add finished before the reset");
   $display("MEASURE reset_walks route reset_cycles_into_add=%0d", env.cycle - add.last_cycle);
   reset_now("route");
 endtask

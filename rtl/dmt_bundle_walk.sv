@@ -29,14 +29,6 @@ module dmt_bundle_walk
 
   localparam int unsigned OUTSTANDING_W = $clog2(SKID_DEPTH + 1);
 
-  typedef struct packed {
-    record_kind_e                kind;
-    logic [1:0]                  em_table;
-    logic                        in_stash;
-    logic                        bank;
-    logic [EM_BUCKET_W_MAX-1:0]  bucket;
-    logic [EM_STASH_INDEX_W-1:0] slot;
-  } walk_header_t;
 
   logic                             busy_q;
   logic                             rollback_q;
@@ -223,13 +215,13 @@ module dmt_bundle_walk
   end
 
   // head header
-  assign record_header = record_write[$bits(walk_write_t)-1:$bits(em_entry_t)];
+  assign record_header = walk_header_of(record_write);
 
   always_comb begin
     second_header = '0;
     for (int i = 0; i < SKID_DEPTH; i++) begin
       if (second[i]) begin
-        second_header = skid_write_q[i][$bits(walk_write_t)-1:$bits(em_entry_t)];
+        second_header = walk_header_of(skid_write_q[i]);
       end
     end
   end
@@ -254,15 +246,7 @@ module dmt_bundle_walk
   end
 
   // port
-  always_comb begin
-    walk_upd_write.kind     = head_header_q.kind;
-    walk_upd_write.em_table = head_header_q.em_table;
-    walk_upd_write.in_stash = head_header_q.in_stash;
-    walk_upd_write.bank     = head_header_q.bank;
-    walk_upd_write.bucket   = head_header_q.bucket;
-    walk_upd_write.slot     = head_header_q.slot;
-    walk_upd_write.entry    = head_entry;
-  end
+  assign walk_upd_write = walk_write_from(head_header_q, head_entry);
 
   assign walk_upd_valid = head_valid_q;
   assign walk_upd_rollback = rollback_q;

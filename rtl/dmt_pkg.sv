@@ -281,6 +281,27 @@ package dmt_pkg;
     em_entry_t                    entry;
   } walk_write_t;
 
+  // the fields of a walk write that route it, which lead the write
+  typedef struct packed {
+    record_kind_e                 kind;
+    logic [1:0]                   em_table;
+    logic                         in_stash;
+    logic                         bank;
+    logic [EM_BUCKET_W_MAX-1:0]   bucket;
+    logic [EM_STASH_INDEX_W-1:0]  slot;
+  } walk_header_t;
+
+  // the entry of the write is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic walk_header_t walk_header_of(walk_write_t write);
+    return write[$bits(walk_write_t)-1:$bits(em_entry_t)];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic walk_write_t walk_write_from(walk_header_t header, em_entry_t entry);
+    return {header, entry};
+  endfunction
+
   typedef enum logic [1:0] {
     BUNDLE_REQ_OPEN  = 2'd0,
     BUNDLE_REQ_CLOSE = 2'd1,

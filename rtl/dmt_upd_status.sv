@@ -56,14 +56,6 @@ module dmt_upd_status
     return id;
   endfunction
 
-  typedef struct packed {
-    record_kind_e                kind;
-    logic [1:0]                  em_table;
-    logic                        in_stash;
-    logic                        bank;
-    logic [EM_BUCKET_W_MAX-1:0]  bucket;
-    logic [EM_STASH_INDEX_W-1:0] slot;
-  } walk_header_t;
 
   logic                                               init_done_q;
 
@@ -118,8 +110,8 @@ module dmt_upd_status
   assign skid_count_kept = skid_count_q + 2'(skid_push);
   assign skid_count_taken = skid_count_kept - 2'd1;
 
-  assign input_header = bundle_upd_walk_write[$bits(walk_write_t)-1:$bits(em_entry_t)];
-  assign second_header = skid_write_q[!skid_head_q][$bits(walk_write_t)-1:$bits(em_entry_t)];
+  assign input_header = walk_header_of(bundle_upd_walk_write);
+  assign second_header = walk_header_of(skid_write_q[!skid_head_q]);
   assign header_kept = skid_count_q != '0 ? head_header_q : input_header;
   assign header_taken = skid_count_q == 2'd2 ? second_header : input_header;
 
@@ -189,15 +181,7 @@ module dmt_upd_status
   end
 
   // unit port
-  always_comb begin
-    bundle_units_walk_write.kind     = head_header_q.kind;
-    bundle_units_walk_write.em_table = head_header_q.em_table;
-    bundle_units_walk_write.in_stash = head_header_q.in_stash;
-    bundle_units_walk_write.bank     = head_header_q.bank;
-    bundle_units_walk_write.bucket   = head_header_q.bucket;
-    bundle_units_walk_write.slot     = head_header_q.slot;
-    bundle_units_walk_write.entry    = head_entry_q;
-  end
+  assign bundle_units_walk_write = walk_write_from(head_header_q, head_entry_q);
 
   assign upd_bundle_walk_ready    = skid_ready_q;
   assign upd_bundle_walk_held     = skid_held_q;

@@ -1,8 +1,11 @@
 # times in picoseconds, the unit of the asap7 cell libraries
 set clock_period 1667
 set input_delay_max 400
-set input_delay_min 50
 set output_delay_max 400
+# An output holds its value for 30 ps after the edge, and an input assumes no
+# more than that, so the hold checks of a driving and a receiving unit chain
+# with no wire delay counted between them.
+set input_delay_min 30
 set output_delay_min -30
 set port_load 2.0
 

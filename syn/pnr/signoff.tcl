@@ -16,6 +16,15 @@ foreach line [split [read $source_file] "\n"] {
   }
 }
 close $source_file
+foreach name {input_delay_min output_delay_min} {
+  if { ![info exists $name] } {
+    error "signoff: no line 'set $name' in $::env(DMT_SDC_FILE)"
+  }
+}
+# a unit input may not assume a later change than a unit output guarantees
+if { $input_delay_min > -$output_delay_min } {
+  error "signoff: input_delay_min $input_delay_min exceeds the hold of outputs, [expr { -$output_delay_min }]"
+}
 set latency_wc $::env(DMT_CLOCK_LATENCY_WC)
 set hold_shift [expr { $::env(DMT_CLOCK_LATENCY_BC) - $latency_wc }]
 

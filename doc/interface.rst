@@ -363,17 +363,25 @@ table  bank slots         stash slots   admission limit
 4      16,384             16            15,360
 =====  =================  ============  ===================
 
-The occupancy of an exact-match table counts every slot holding an entry,
-including entries added or deleted in a bundle that is open or not yet swept.
-An add when the occupancy equals the admission limit fails with TABLE_FULL. A
-deleted entry keeps its slot until the sweep after its commit, so replacing a
-key (delete, then add, in one bundle) holds a second slot. A bundle that
-starts with occupancy N can therefore add or replace at most L - N keys of
-the table, where L is its admission limit. Below the limit an add can also
-fail with TABLE_FULL when no free way, no cuckoo path of at most 16 moves and
-no free stash slot exist for it. The block is designed so that random keys
-fill each table to 90% of its bank slots (3,686, 29,491 and 14,745 entries)
-with no such failure.
+The occupancy of an exact-match table counts the slots that hold an entry,
+and an add when the occupancy equals the admission limit fails with
+TABLE_FULL. An entry holds its slot from its add. A deleted entry keeps its
+slot until the sweep after its commit, so replacing a key (delete, then add,
+in one bundle) holds a second slot. An entry that the same bundle added frees
+its slot at the delete. A bundle that starts with occupancy N can therefore
+add or replace at most L - N keys of the table, where L is its admission
+limit.
+
+An add takes a free way of its two buckets. Otherwise it walks from the
+bucket of a random movable entry of its two buckets. At each bucket it looks
+for a free way in the other bucket of each movable entry there, and otherwise
+moves on through a random one of them, for at most 16 moves. An entry is
+movable when the open bundle has not added or deleted it. When no entry of its
+two buckets is movable or the walk finds no free way, the add takes a free
+stash slot, and otherwise fails with TABLE_FULL. An entry stays in the stash
+until it is deleted. The block is designed so that random keys fill each table
+to 90% of its bank slots (3,686, 29,491 and 14,745 entries) with no such
+failure.
 
 Hash functions
 ~~~~~~~~~~~~~~
@@ -403,7 +411,8 @@ none (after reset, by none). An ACL add places the rule in the candidate
 bucket with the most free ways among the memories its mask owns (ties: lowest
 memory index), then in the stash, and fails with TABLE_FULL otherwise. Rules
 never move. A deleted rule keeps its way or stash slot until the sweep after
-its commit. With a single memory a mask holds far fewer rules than 1,024
+its commit. A rule that the same bundle added frees its way or stash slot at
+the delete. With a single memory a mask holds far fewer rules than 1,024
 before its bucket overflows. Software should give every mask that holds rules
 at least two memories and keep each mask below about 80% of its memories'
 slots.

@@ -320,17 +320,16 @@ rows, ``top_commit_point_route_add``, ``top_failed_bundles``,
 test``), and ``top_trie_history`` (``make test
 TESTS_LIST=dv/tests_long.list``), were run once with this model and passed.
 
-Open points of the specification
---------------------------------
+Rules the model does not check
+------------------------------
 
-The interface specification leaves the following open, so no row checks
-them:
+The model does not check this rule of the interface specification:
 
-* When the slot of a deleted ACL rule is free again. The exact-match tables
-  keep it until the sweep after the commit, and ``top_acl_stash_full`` takes
-  the same for a committed ACL rule, whose slot the committed set still
-  holds. For a rule added and deleted in one bundle the model stops
-  predicting placement until the table is empty.
+* An entry or rule that a bundle added frees its slot at its delete in the
+  same bundle. The model takes the slot as free either at the delete or at
+  the sweep. Where the two differ for a later add, it stops predicting ACL
+  placement until the table is empty, and it does not compare
+  ``OCCUPANCY`` of an exact-match table for the rest of the bundle.
 
 Coverage
 --------

@@ -7,9 +7,8 @@ cases. Every finding below was shown with a concrete failing case. The fix
 is part of the design, and the last column names the test or run that covers
 it. A reading of the later changes to the table counters, the route reserve
 order, the registered maintenance readies and the layout units added the last
-three rows of the first table. The fix of the first is made, and those of
-the other two are not. Tests are rows
-of ``dv/tests.list`` and run under ``make test`` unless another target is
+three rows of the first table. The fixes of all three are made. Tests are
+rows of ``dv/tests.list`` and run under ``make test`` unless another target is
 named.
 
 .. list-table::
@@ -167,8 +166,8 @@ named.
      - minor
      - The interface specification states that OCCUPANCY, STASH_USED and
        ACL_MASK_OCCUPANCY include an operation in every read accepted after
-       its completion is transferred, and the completion of an ACL add is
-       held until its count has moved.
+       its completion is transferred. The count of an ACL operation moves
+       before its completion enters the completion FIFO.
      - not yet covered
    * - A bundle of 300 IPv4 ROUTE_ADD commands is followed by one that fails
        with NO_RESOURCES and by a MISS_POLICY. The MISS_POLICY completes

@@ -324,8 +324,9 @@ The command port holds ``s_axis_cmd_tready`` low while a COMMIT header beat is
 presented until every earlier command has completed and the completion FIFO
 has room. The COMMIT is accepted in the cycle t in which its beat is
 transferred. Keys presented in cycle t+4 or later carry the new generation,
-and keys presented in cycle t+3 or earlier carry the old one.
-``GENERATION`` shows the new value from cycle t+4.
+and keys presented in cycle t+3 or earlier carry the old one. Reads of
+``GENERATION`` accepted in cycle t+4 or later return the new value, and
+earlier ones the old value.
 
 After the commit point the block drains packets of the old generation (100
 cycles) and sweeps the committed changes into place. An OPEN that is waiting,
@@ -467,16 +468,17 @@ each level memory and 1,023 results, and these count against the sizes above.
 ``LPM_FREE_NODES(l)`` and ``LPM_FREE_RESULTS`` count the nodes and results in
 free blocks. Blocks of arrays in either set, blocks waiting for the sweep and
 reserve blocks are not free. The counts change when a route operation
-completes OK, and while a sweep or rollback runs and just after it, when the
-reserve blocks of sizes the committed set no longer holds are freed. They are
-settled before the next command starts, and before an ABORT or the closing
-command of a failed bundle completes. While a route operation runs they may
-also count the blocks it holds as taken, and a failed route operation leaves
-them as they were before it. When the ABORT or the closing command of a failed
-bundle completes, they are back at their values before the bundle opened. Once
-no bundle is open and no walk runs, a memory's count equals its size less the
-blocks of the committed arrays and less one reserve block of each size that
-the committed arrays use (level 0 has no reserve).
+completes OK, while a sweep or rollback runs, and in the release that follows
+it, which frees the reserve blocks of sizes the committed set no longer holds.
+They are settled before a command starts that follows a completed route
+operation, sweep or release. In FAILED they move while the rollback runs.
+Before an ABORT or the closing COMMIT of a failed bundle completes, they are
+settled at their values before the bundle opened. While a route operation
+runs they may also count the blocks it holds as taken, and a failed route
+operation leaves them as they were before it. Once no bundle is open and no
+walk runs, a memory's count equals its size less the blocks of the committed
+arrays and less one reserve block of each size that the committed arrays use
+(level 0 has no reserve).
 
 Registers
 ---------
@@ -531,14 +533,22 @@ bit  INT_STATUS      set by
 
 ``irq`` is high while any bit is set in both INT_STATUS and INT_ENABLE.
 
+A read is placed by the cycle in which its read address is accepted. A read
+accepted after the cycle in which a command's completion is transferred
+includes that command in OCCUPANCY, STASH_USED, ACL_MASK_OCCUPANCY,
+LPM_FREE_NODES, LPM_FREE_RESULTS, COMMIT_COUNT, ABORT_COUNT, FAIL_COUNT and
+INT_STATUS. A read includes a sweep or rollback when it is accepted after the
+cycle in which the completion of the OPEN, ABORT or closing COMMIT that waited
+for it is transferred. An earlier read may or may not include the command,
+sweep or rollback.
+
 Counter timing
 ~~~~~~~~~~~~~~
 
-A counter read is placed by the cycle in which its read address is accepted.
 The table gives, for a key presented with ``hv_valid`` high in cycle k, the
-first such cycle whose read includes the key. A read accepted in an earlier
-cycle does not include it. The key's result is at the result port in cycle
-k + 96.
+first cycle in which an accepted read includes the key. A read accepted in an
+earlier cycle does not include it. The key's result is at the result port in
+cycle k + 96.
 
 =====================================  ==========================================  ==========
 counter                                counts the key when                         first read
@@ -562,10 +572,10 @@ data, which may arrive in either order, and returns one response. Address
 bits 1:0 are ignored. A write lane whose strobe is low leaves its byte
 unchanged, which for INT_STATUS means its bits are not cleared. Writes to
 read-only registers are ignored and return OKAY. An access to an unlisted
-offset returns SLVERR, and a read of it returns zero. When a read and a write
-are accepted in the same cycle, the read returns the value before the write.
-When an event sets an INT_STATUS bit in the cycle a write clears it, the bit
-stays set.
+offset returns SLVERR, and a read of it returns zero. A write is seen by every
+read accepted in or after the cycle in which its response is first valid, and
+by no read accepted earlier. When an event sets an INT_STATUS bit in the cycle
+a write clears it, the bit stays set.
 
 Reset and initialization
 ------------------------
@@ -602,7 +612,6 @@ two operations on one key in a bundle          applied in command order
 operation and sweep or rollback                cannot meet: OPEN and layout commands wait, and
                                                operations outside a bundle change nothing
 OPEN or layout command during a walk           waits for the walk, then executes
-register read and write in one cycle           the read returns the old value
 INT_STATUS event and its clear in one cycle    the bit stays set
 counter event and read in one cycle            the read returns the value before the event;
                                                a key or result is counted from the second

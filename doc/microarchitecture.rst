@@ -589,12 +589,13 @@ write is held.
 The free count adds a free from the first register of the free pipeline, a
 cycle after the request. A free of a walk record is presented only when the
 free ready of all nine allocators is high, and that ready left no time for the
-add in the same cycle. The interface asks only that the counts settle before
-the next command starts. With this change ``make synth-unit`` on
-``dmt_lpm_update`` met the clock with 70 ps to spare, and its latest path into a
-free count starts at that register and keeps 83 ps. The unit run of the
-revision before met it with 92 ps, so the unit alone does not reproduce the
-miss of ``make synth``.
+add in the same cycle. The rules of the interface specification on when the
+free counts settle and which register reads include a change (sections Route
+table and Registers) leave room for a count a cycle late. With this change
+``make synth-unit`` on ``dmt_lpm_update`` met the clock with 70 ps to spare,
+and its latest path into a free count starts at that register and keeps
+83 ps. The unit run of the revision before met it with 92 ps, so the unit
+alone does not reproduce the miss of ``make synth``.
 
 ==========================  =====  ====================================================
 signal                      dir    meaning

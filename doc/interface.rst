@@ -196,38 +196,39 @@ key width are ignored. Reserved fields are ignored.
 Command list
 ~~~~~~~~~~~~
 
-=======  =============  ==========  =====  ========================================================
-opcode   name           tables      beats  contents
-=======  =============  ==========  =====  ========================================================
-0x01     OPEN           any         1      opens a bundle
-0x02     COMMIT         any         1      commits the open bundle
-0x03     ABORT          any         1      aborts the open bundle
-0x10     EM_ADD         0, 2, 4     3+K    header, A1, A2, K key beats (K = 1, 6, 3)
-0x11     EM_DELETE      0, 2, 4     1+K    header, K key beats
-0x20     ACL_ADD        1, 5        8      header, A1, A2, 5 key beats; argument 2:0 mask,
-                                           15:4 rule id, 31:16 priority
-0x21     ACL_DELETE     1, 5        6      header, 5 key beats; argument 2:0 mask
-0x30     ROUTE_ADD      3           4      header, A1, A2, address beat; argument 7:0 VRF,
-                                           8 family, 22:16 length
-0x31     ROUTE_DELETE   3           2      header, address beat; argument as ROUTE_ADD
-0x40     MISS_POLICY    0 to 5      1      argument 19:0 action pointer, 22:20 goto table,
-                                           25:24 kind (0 drop, 1 goto, 2 punt)
-0x50     KEY_SELECT     0 to 5      2      argument 5:0 first key byte, 11:8 count (1 to 8);
-                                           beat 1 bits 8i+6:8i select of key byte first+i
-0x51     ACL_MASK       1, 5        6      header, 5 beats of mask bits; argument 2:0 mask
-0x52     ACL_OWNER      1, 5        1      argument 3:0 memory, 6:4 mask, 7 unowned
-=======  =============  ==========  =====  ========================================================
+=======  =============  ============  =====  ========================================================
+opcode   name           tables        beats  contents
+=======  =============  ============  =====  ========================================================
+0x01     OPEN           any (0 to 7)  1      opens a bundle
+0x02     COMMIT         any (0 to 7)  1      commits the open bundle
+0x03     ABORT          any (0 to 7)  1      aborts the open bundle
+0x10     EM_ADD         0, 2, 4       3+K    header, A1, A2, K key beats (K = 1, 6, 3)
+0x11     EM_DELETE      0, 2, 4       1+K    header, K key beats
+0x20     ACL_ADD        1, 5          8      header, A1, A2, 5 key beats; argument 2:0 mask,
+                                             15:4 rule id, 31:16 priority
+0x21     ACL_DELETE     1, 5          6      header, 5 key beats; argument 2:0 mask
+0x30     ROUTE_ADD      3             4      header, A1, A2, address beat; argument 7:0 VRF,
+                                             8 family, 22:16 length
+0x31     ROUTE_DELETE   3             2      header, address beat; argument as ROUTE_ADD
+0x40     MISS_POLICY    0 to 5        1      argument 19:0 action pointer, 22:20 goto table,
+                                             25:24 kind (0 drop, 1 goto, 2 punt)
+0x50     KEY_SELECT     0 to 5        2      argument 5:0 first key byte, 11:8 count (1 to 8);
+                                             beat 1 bits 8i+6:8i select of key byte first+i
+0x51     ACL_MASK       1, 5          6      header, 5 beats of mask bits; argument 2:0 mask
+0x52     ACL_OWNER      1, 5          1      argument 3:0 memory, 6:4 mask, 7 unowned
+=======  =============  ============  =====  ========================================================
 
 An ACL key (for ACL_ADD and ACL_DELETE) is ANDed with the rule's mask by the
 block. A route's address beat holds the prefix from bit 63 down, and bits past
-the length are ignored.
+the length are ignored. In a KEY_SELECT beat, the select bytes from the count
+on and bit 7 of every select byte are ignored.
 
 A command is a bad command (BAD_COMMAND) when its opcode is unknown, its table
 is not one the opcode takes, its beat count is wrong, a goto is not a later
 table or 7 (the goto of a drop or punt policy is ignored), a miss-policy
-kind is 3, a route length exceeds the family's
-maximum, a key select value is not listed above, or a key select reaches past
-the table's key bytes.
+kind is 3, a route length exceeds the family's maximum, a KEY_SELECT count
+is not 1 to 8, a key select value is not listed above, or a key select reaches
+past the table's key bytes.
 
 Status codes
 ~~~~~~~~~~~~
@@ -336,8 +337,9 @@ the completion stream is ready.
 
 An ABORT, and the closing command of a failed bundle, complete after the
 rollback of the bundle's operations and the release of route table reserve
-blocks that follows it, at most 2N + 64 cycles after the abort, or after the
-failure, with N as above.
+blocks that follows it. They complete at most 2N + 64 cycles after the later
+of their acceptance and the completion of the command before them, where N is
+the number of operations in the bundle.
 
 Layout commands
 ~~~~~~~~~~~~~~~
@@ -345,10 +347,10 @@ Layout commands
 KEY_SELECT, ACL_MASK and ACL_OWNER configure how a table is keyed and laid
 out. They take effect at once, are part of no rule set and are never undone.
 They are accepted only with no bundle open. KEY_SELECT completes with BUSY if
-its table holds any entry, rule or route, including ones pending in a sweep.
-ACL_MASK completes with BUSY if its mask holds any rule. ACL_OWNER completes
-with BUSY if the memory holds any rule, or if the mask that owns it now holds
-any rule.
+its table holds any entry, rule or route. ACL_MASK completes with BUSY if its
+mask holds any rule. ACL_OWNER completes with BUSY if the memory holds any
+rule, or if the mask that owns it now holds any rule. BUSY is judged when the
+command executes, after any walk it waited for.
 
 Capacities
 ----------
@@ -431,7 +433,7 @@ therefore fails only when no free block of order k or above exists, even if
 enough smaller blocks are free. The children of a
 node form one child array and the routes of a node one result array, each in
 the smallest block that holds it (1 to 256 nodes, 1 to 512 results). A level 0
-array is one node.
+array is one node, and a root with no routes holds no level 0 node.
 
 A bundle never writes an array that the committed set uses. It copies the
 array into a new block, and the old block is freed by the sweep after the
@@ -507,8 +509,9 @@ HIT_COUNT(t)                0x104   RO      hits of table t, at 0x104 + 0x10 t
 MISS_COUNT(t)               0x108   RO      misses of table t, at 0x108 + 0x10 t
 OCCUPANCY(t)                0x200   RO      15:0 occupied slots of table t, at 0x200 + 0x10 t
 STASH_USED(t)               0x204   RO      4:0 occupied stash slots of table t, at 0x204 + 0x10 t
-ACL_MASK_OCCUPANCY(a, m)    0x300   RO      15:0 rules under mask m of ACL table a (0 for table
-                                            1, 1 for table 5), at 0x300 + 0x20 a + 4 m
+ACL_MASK_OCCUPANCY(a, m)    0x300   RO      15:0 slots held by rules of mask m of ACL table a
+                                            (0 for table 1, 1 for table 5), at 0x300 + 0x20 a
+                                            + 4 m
 LPM_FREE_NODES(l)           0x380   RO      15:0 free nodes of level l, at 0x380 + 4 l
 LPM_FREE_RESULTS            0x3a0   RO      15:0 free results
 ==========================  ======  ======  ====================================================
@@ -516,15 +519,19 @@ LPM_FREE_RESULTS            0x3a0   RO      15:0 free results
 ``BUNDLE_STATE`` reads 0 IDLE, 1 OPEN, 2 FAILED, 3 DRAIN, 4 SWEEP and 5
 ROLLBACK. ``LOG_COUNT`` is the number of operations in the open bundle, and
 during a drain, sweep or rollback that of the bundle being walked. It reads
-zero when no bundle is open and no walk runs. ``OCCUPANCY``
-of a route table counts routes. Registers of tables and memories that are not
+zero when no bundle is open and no walk runs. ``OCCUPANCY`` of the route table
+counts the routes of the open bundle's new set while a bundle is open, and of
+the committed set otherwise. Registers of tables and memories that are not
 built read as zero.
 
 ===  ==============  ===========================================================
 bit  INT_STATUS      set by
 ===  ==============  ===========================================================
 0    OVERRUN         a dropped key
-1    FRAMING         a command with a wrong beat count
+1    FRAMING         a command of a known opcode and a table that the opcode
+                     takes whose beat count is wrong, and any command longer
+                     than nine beats. An unknown opcode or a table the opcode
+                     does not take, in up to nine beats, does not set it.
 2    COMMAND_ERROR   any completion whose status is not OK
 3    BUNDLE_FAIL     a bundle entering FAILED
 4    COMMIT          a successful commit

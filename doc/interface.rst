@@ -619,6 +619,7 @@ two operations on one key in a bundle          applied in command order
 operation and sweep or rollback                cannot meet: OPEN and layout commands wait, and
                                                operations outside a bundle change nothing
 OPEN or layout command during a walk           waits for the walk, then executes
+register read and write in one cycle           the read returns the old value
 INT_STATUS event and its clear in one cycle    the bit stays set
 counter event and read in one cycle            the read returns the value before the event;
                                                a key or result is counted from the second

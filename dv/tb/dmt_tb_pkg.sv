@@ -26,5 +26,6 @@ package dmt_tb_pkg;
   `include "dmt_tb_tests_pressure.svh"
   `include "dmt_tb_tests_cuckoo.svh"
   `include "dmt_tb_tests_walk_mix.svh"
+  `include "dmt_tb_tests_walk_pace.svh"
 
 endpackage

@@ -87,6 +87,7 @@ class dmt_test;
       "fill": return 4_000_000;
       "generation_wrap": return 20_000_000;
       "route_exhaust": return 4_000_000;
+      "walk_pace": return 3_000_000;
       "random_traffic", "full_rate", "failed_bundles", "replacement_bound", "commit_timing",
           "walk_mix":
       return 1_500_000;
@@ -134,6 +135,7 @@ class dmt_test;
       "route_pressure": test_route_pressure();
       "cuckoo_path": test_cuckoo_path();
       "walk_mix": test_walk_mix();
+      "walk_pace": test_walk_pace();
       default: dmt_report::error($sformatf("no test named %s", name));
     endcase
   endtask
@@ -667,4 +669,5 @@ class dmt_test;
   extern function key_t key_in_buckets(int bucket_0, int bucket_1);
   extern task test_cuckoo_path();
   extern task test_walk_mix();
+  extern task test_walk_pace();
 endclass

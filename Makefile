@@ -48,10 +48,14 @@ COVERAGE_TESTS ?= top_* regs_header
 #   top_walk_fail          with an ABORT or a failed operation instead of a COMMIT, and are left
 #                          out to keep CI within its time; whether they reach lines, branches or
 #                          bins that the other rows miss was not measured
+#   top_walk_pace_*        time walks under keys at fixed spacings and are left out to keep CI
+#                          within its time; whether they reach lines, branches or bins that the
+#                          other rows miss was not measured
 COVERAGE_SKIP ?= top_fill_t4 top_reset_x top_random_traffic_x top_churn top_layout \
 	top_route_reopen top_reopen top_reopen_acl top_acl_capacity_spread top_trie_level_full \
 	top_trie_all_roots top_trie_reopen top_route_pressure_race top_route_pressure_fragment \
-	top_walk_abort top_walk_fail
+	top_walk_abort top_walk_fail top_walk_pace_acl top_walk_pace_acl_spacing top_walk_pace_exact \
+	top_walk_pace_route
 # the coverage counters make a test up to twice as slow as in make test
 COVERAGE_TIMEOUT ?= 1200
 

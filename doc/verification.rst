@@ -87,6 +87,13 @@ commit point                                   top_commit_timing, top_route_comm
 next OPEN within 2N + 256 cycles               top_reopen, top_reopen_acl,
                                                top_trie_reopen, top_route_reopen,
                                                top_sweep_reopen
+ABORT and next OPEN under keys every 2 to 7    top_walk_pace_acl,
+cycles                                         top_walk_pace_acl_spacing,
+                                               top_walk_pace_exact,
+                                               top_walk_pace_route,
+                                               top_walk_pace_1024 and
+                                               top_walk_pace_route_1024
+                                               (``dv/tests_long.list``)
 route table free space and the delete reserve  top_trie_level_full, top_trie_grow_abort,
                                                top_trie_all_roots,
                                                top_trie_failed_first_order,
@@ -223,6 +230,56 @@ that includes a key and prints it. On the present design (``make test``)
 that read comes two cycles after the result for every table counter. An
 earlier revision counted a packet as it executed each table, 86, 74, 64, 31,
 18 and 6 cycles before its result for tables 0 to 5, and failed the row.
+
+Walks under paced keys
+----------------------
+
+The ``top_walk_pace_*`` rows time the rollback and the sweep of bundles of
+one record kind while keys arrive at a fixed spacing of 2 to 7 cycles, at
+random spacings of 2 and 3 cycles (``mix``), or not at all (``none``). The
+keys run without a break from the first operation of a bundle to the end of
+its walk, and the result of every key is checked as in every row. For each
+kind, size N and spacing a row sends three bundles: N adds closed by ABORT,
+N new adds closed by COMMIT, and the deletes of those adds closed by COMMIT.
+An OPEN is queued right behind every closing command, which is sent only
+when every operation of its bundle has completed OK, and the completion
+stream is always ready. The ABORT is timed from its transfer to its
+completion against 2N + 64, and the OPEN behind a COMMIT from the transfer
+of the COMMIT to the OPEN's completion against 2N + 256, as the interface
+specification gives them (section Commit point). Exact-match adds go to
+tables 0, 2 and 4 in turn. ACL adds go to mask 0 of table 1, which compares
+every key bit and owns memories 0 to 11, with random priorities and rule
+ids. Routes are spread over 16 VRFs and both families. Every walk is printed
+on a ``MEASURE walk_pace`` line with its kind, N, spacing, cycles and bound.
+
+==========================  ============  ==========  ====================================
+row                         records       N           key spacings
+==========================  ============  ==========  ====================================
+top_walk_pace_acl           ACL           300, 1,024  3, mix, 2
+top_walk_pace_acl_spacing   ACL           300         4, 5, 6, 7, none
+top_walk_pace_exact         exact match   300         2 to 7, mix, none
+top_walk_pace_route         route         300         2 to 7, mix, none
+top_walk_pace_1024          ACL, exact    1,024       2 to 7, mix, none
+                            match                     (``dv/tests_long.list``)
+top_walk_pace_route_1024    route         1,024       2 to 7, mix, none
+                                                      (``dv/tests_long.list``)
+==========================  ============  ==========  ====================================
+
+Routes share four first bytes, and in bundles of more than 300 they are at
+most 24 bits long. Each route operation can leave a block in every memory
+until its bundle ends. With random first bytes a bundle of 1,024 adds failed
+with NO_RESOURCES, and with lengths up to 64 bits a bundle of 1,024 deletes
+did, as the model predicted.
+
+On the present design every exact-match and route walk is within its bound,
+and so is every ACL walk under keys every second, fourth or sixth cycle or
+with no keys, at two cycles per record. Under keys every third, fifth or
+seventh cycle, and at mixed spacings, the ACL walks take longer. With keys
+every third cycle the OPEN behind the COMMIT of 300 ACL adds completes 1,011
+cycles after it (bound 856) and the ABORT of 300 adds 910 cycles after its
+transfer (bound 664), and at N = 1,024 the OPEN takes 3,183 cycles (bound
+2,304). The three ACL rows are therefore listed in
+``dv/known_failures.list``.
 
 Reserve release race
 --------------------

@@ -70,14 +70,25 @@ module dmt_acl_router
 
   typedef logic [TABLE_INDEX_W-1:0] table_index_t;
 
-  // walk write fields
-  table_index_t walk_table;
-  logic [ACL_MEMORY_INDEX_W-1:0] walk_memory;
-  logic [ACL_BUCKET_W-1:0] walk_bucket;
-  logic [ACL_WAYS-1:0] walk_way_enable;
+  // a sweep or rollback write as the walk buffer holds it
+  typedef struct packed {
+    table_index_t                  table_index;
+    logic                          in_stash;
+    logic [ACL_MEMORY_INDEX_W-1:0] memory;
+    logic [ACL_BUCKET_W-1:0]       bucket;
+    logic [STASH_INDEX_W-1:0]      slot;
+    logic                          active;
+    logic [RULE_W-1:0]             rule;
+  } walk_buffer_t;
+
+  // walk buffer
+  walk_buffer_t walk_buffer_next;
+  walk_buffer_t walk_buffer_q;
+  logic walk_buffer_empty_q;
+  logic walk_buffer_move;
   logic [STASH_INDEX_W-1:0] walk_slot;
+  logic [ACL_WAYS-1:0] walk_way_enable;
   logic [ACL_MASK_INDEX_W-1:0] walk_mask;
-  logic walk_active;
   acl_entry_t walk_entry;
   logic [ACL_MASK_INDEX_W-1:0] walk_free_mask;
 
@@ -88,7 +99,6 @@ module dmt_acl_router
   logic [ACL_TABLES-1:0] aclupd_write_accept;
   logic [ACL_TABLES-1:0] walk_accept;
   logic [ACL_TABLES-1:0] walk_frees;
-  logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] walk_memory_accept;
 
   logic [ACL_TABLES-1:0][OCCUPANCY_W-1:0] occupancy_q;
   logic [ACL_TABLES-1:0][ACL_MASKS-1:0][OCCUPANCY_W-1:0] mask_occupancy_q;
@@ -105,7 +115,7 @@ module dmt_acl_router
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_free;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] aclupd_ready;
   logic [ACL_TABLES-1:0] write_fields_free;
-  logic [ACL_TABLES-1:0] write_fields_idle;
+  logic [ACL_TABLES-1:0] aclupd_table_idle;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] aclupd_load;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] walk_load;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] request_valid_q;
@@ -114,6 +124,7 @@ module dmt_acl_router
   logic [ACL_TABLES-1:0][ACL_WAYS-1:0] request_way_enable_q;
   acl_entry_t [ACL_TABLES-1:0] request_entry_q;
 
+  logic [ACL_TABLES-1:0] walk_stash_load;
   logic [ACL_TABLES-1:0] stash_load;
   logic [ACL_TABLES-1:0] stash_write_q;
   logic [ACL_TABLES-1:0][STASH_INDEX_W-1:0] stash_index_q;
@@ -127,57 +138,81 @@ module dmt_acl_router
   // Walk writes carry the rule in entry bits 434:0 and write it active unless
   // the whole entry is zero; a rule always has a goto table above zero, so the
   // two never meet. A stash record keeps the rule's mask in bucket bits 2:0.
-  assign walk_table = table_index_t'(upd_acl_walk_write.em_table);
-  assign walk_memory = upd_acl_walk_write.bucket[ACL_BUCKET_W+:ACL_MEMORY_INDEX_W];
-  assign walk_bucket = upd_acl_walk_write.bucket[ACL_BUCKET_W-1:0];
-  assign walk_way_enable = ACL_WAYS'(1) << upd_acl_walk_write.slot[WAY_INDEX_W-1:0];
-  assign walk_slot = upd_acl_walk_write.slot;
-  assign walk_mask = upd_acl_walk_write.bucket[ACL_MASK_INDEX_W-1:0];
-  assign walk_active = upd_acl_walk_write.entry != '0;
+  always_comb begin
+    walk_buffer_next.table_index = table_index_t'(upd_acl_walk_write.em_table);
+    walk_buffer_next.in_stash = upd_acl_walk_write.in_stash;
+    walk_buffer_next.memory = upd_acl_walk_write.bucket[ACL_BUCKET_W+:ACL_MEMORY_INDEX_W];
+    walk_buffer_next.bucket = upd_acl_walk_write.bucket[ACL_BUCKET_W-1:0];
+    walk_buffer_next.slot = upd_acl_walk_write.slot;
+    walk_buffer_next.active = upd_acl_walk_write.entry != '0;
+    walk_buffer_next.rule = upd_acl_walk_write.entry[RULE_W-1:0];
+  end
+
+  // The walk ready is the empty flag of the buffer, a register, so that no
+  // ready of the engines reaches the walk skid. The buffer data loads in every
+  // cycle in which the buffer is empty.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_buffer_empty_q <= 1'b1;
+    end else if (walk_buffer_empty_q) begin
+      walk_buffer_empty_q <= !upd_acl_walk_valid;
+    end else begin
+      walk_buffer_empty_q <= walk_buffer_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_buffer_empty_q) begin
+      walk_buffer_q <= walk_buffer_next;
+    end
+  end
+
+  assign acl_upd_walk_ready = walk_buffer_empty_q;
+
+  assign walk_slot = walk_buffer_q.slot;
+  assign walk_way_enable = ACL_WAYS'(1) << walk_slot[WAY_INDEX_W-1:0];
+  assign walk_mask = walk_buffer_q.bucket[ACL_MASK_INDEX_W-1:0];
 
   always_comb begin
     walk_entry = '0;
-    if (walk_active) begin
-      walk_entry[RULE_W-1:0] = upd_acl_walk_write.entry[RULE_W-1:0];
-      walk_entry.flags       = FLAGS_ACTIVE;
-    end
+    walk_entry[RULE_W-1:0] = walk_buffer_q.rule;
+    walk_entry.flags = walk_buffer_q.active ? FLAGS_ACTIVE : FLAGS_EMPTY;
   end
 
   // Every request is registered here and the engine sees only flops, so no
   // decode of the update unit reaches a RAM pin. A memory register takes a new
   // request once its last one is taken. The write fields are shared by the
-  // memories of a table, so a write waits until no other write is held.
-  // A walk write waits for an empty register and idle write fields instead,
-  // so the walk ready leaves this unit without the engine's ready in it.
+  // memories of a table, so a write waits until no other write is held. The
+  // walk buffer hands its write on by the same rule, in a cycle in which the
+  // operation side leaves the table alone.
   for (genvar t = 0; t < ACL_TABLES; t++) begin : g_table
     logic table_is_aclupd;
     logic table_is_walk;
 
     assign table_is_aclupd = aclupd_router_table == table_index_t'(t);
-    assign table_is_walk = upd_acl_walk_valid && walk_table == table_index_t'(t);
+    assign table_is_walk = !walk_buffer_empty_q && walk_buffer_q.table_index == table_index_t'(t);
 
     assign write_fields_free[t] =
         (request_valid_q[t] & request_write_q[t] & ~request_taken[t]) == '0;
-    assign write_fields_idle[t] = (request_valid_q[t] & request_write_q[t]) == '0;
+    assign aclupd_table_idle[t] = aclupd_select[t] == '0 && !aclupd_stash_select[t];
 
     for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_memory
       assign aclupd_select[t][j] = table_is_aclupd && aclupd_router_req_valid[j];
-      assign walk_select[t][j] = table_is_walk && !upd_acl_walk_write.in_stash &&
-          walk_memory == ACL_MEMORY_INDEX_W'(j);
+      assign walk_select[t][j] = table_is_walk && !walk_buffer_q.in_stash &&
+          walk_buffer_q.memory == ACL_MEMORY_INDEX_W'(j);
 
       assign next_write[t][j] = aclupd_select[t][j] ? aclupd_router_req_write : 1'b1;
-      assign next_bucket[t][j] = aclupd_select[t][j] ? aclupd_router_req_bucket[j] : walk_bucket;
+      assign next_bucket[t][j] = aclupd_select[t][j] ? aclupd_router_req_bucket[j] :
+          walk_buffer_q.bucket;
 
       assign request_taken[t][j] = request_valid_q[t][j] && acl_upd_req_ready[t][j];
       assign request_free[t][j] = !request_valid_q[t][j] || request_taken[t][j];
       assign aclupd_ready[t][j] = request_free[t][j] &&
           (!aclupd_router_req_write || write_fields_free[t]);
       assign aclupd_load[t][j] = aclupd_select[t][j] && aclupd_ready[t][j];
-      assign walk_load[t][j] = walk_select[t][j] && !aclupd_select[t][j] &&
-          !request_valid_q[t][j] && write_fields_idle[t];
+      assign walk_load[t][j] = walk_select[t][j] && aclupd_table_idle[t] && request_free[t][j] &&
+          write_fields_free[t];
       assign request_load[t][j] = aclupd_load[t][j] || walk_load[t][j];
-
-      assign walk_memory_accept[t][j] = walk_load[t][j];
     end
 
     assign next_way_enable[t] = aclupd_select[t] != '0 ? aclupd_router_req_way_enable :
@@ -214,11 +249,14 @@ module dmt_acl_router
     assign upd_acl_req_way_enable[t] = {ACL_MEMORIES{request_way_enable_q[t]}};
     assign upd_acl_req_entry[t] = {ACL_MEMORIES{request_entry_q[t]}};
 
-    // A walk stash write waits for a held memory write, so a stash write and
-    // a memory write never reach the engine in one cycle.
+    // A walk stash write waits until no memory write of its table is held
+    // past this cycle, so a stash write and a memory write never reach the
+    // engine in one cycle.
     assign aclupd_stash_select[t] = table_is_aclupd && aclupd_router_stash_write;
-    assign walk_stash_select[t] = table_is_walk && upd_acl_walk_write.in_stash;
-    assign stash_load[t] = aclupd_stash_select[t] || (walk_stash_select[t] && write_fields_idle[t]);
+    assign walk_stash_select[t] = table_is_walk && walk_buffer_q.in_stash;
+    assign walk_stash_load[t] = walk_stash_select[t] && aclupd_table_idle[t] &&
+        write_fields_free[t];
+    assign stash_load[t] = aclupd_stash_select[t] || walk_stash_load[t];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -243,12 +281,11 @@ module dmt_acl_router
 
     assign aclupd_write_accept[t] = aclupd_stash_select[t] ||
         (aclupd_router_req_write && (aclupd_select[t] & aclupd_ready[t]) != '0);
-    assign walk_accept[t] = walk_stash_select[t] ? stash_load[t] && !aclupd_stash_select[t] :
-        walk_memory_accept[t] != '0;
-    assign walk_frees[t] = walk_accept[t] && !walk_active;
+    assign walk_accept[t] = walk_stash_load[t] || walk_load[t] != '0;
+    assign walk_frees[t] = walk_accept[t] && !walk_buffer_q.active;
   end
 
-  assign acl_upd_walk_ready = walk_accept != '0;
+  assign walk_buffer_move = walk_accept != '0;
 
   // read data of the operation's table, registered before its compare
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,9 +320,9 @@ module dmt_acl_router
   always_comb begin
     walk_free_mask = '0;
     for (int t = 0; t < ACL_TABLES; t++) begin
-      if (walk_table == table_index_t'(t)) begin
-        walk_free_mask = upd_acl_walk_write.in_stash ? acl_upd_stash_mask[t][walk_slot] :
-            acl_upd_owners[t][walk_memory].mask;
+      if (walk_buffer_q.table_index == table_index_t'(t)) begin
+        walk_free_mask = walk_buffer_q.in_stash ? acl_upd_stash_mask[t][walk_slot] :
+            acl_upd_owners[t][walk_buffer_q.memory].mask;
       end
     end
   end
@@ -326,7 +363,7 @@ module dmt_acl_router
     for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_memory_event
       assign memory_fill[j] = fill && !aclupd_stash_select[t] && aclupd_target[j];
       assign memory_free[j] = free && !aclupd_stash_select[t] && aclupd_target[j];
-      assign memory_walk_free[j] = walk_frees[t] && walk_memory_accept[t][j];
+      assign memory_walk_free[j] = walk_frees[t] && walk_load[t][j];
     end
 
     // count enables

@@ -97,9 +97,9 @@ module dmt_upd_status
 
   assign upd_csr_init_done = init_done_q;
 
-  // walk skid, the route unit's ready counts only for a route write
+  // walk skid, the ACL and route readies count only for a write of their kind
   assign skid_push = bundle_upd_walk_valid && skid_ready_q;
-  assign skid_pop  = router_bundle_walk_ready || aclupd_bundle_walk_ready ||
+  assign skid_pop  = router_bundle_walk_ready || (skid_acl_valid_q && aclupd_bundle_walk_ready) ||
       (skid_route_valid_q && lpmupd_walk_ready);
 
   // The unit readies only choose between two next values of the count, the

@@ -119,9 +119,6 @@ module dmt_acl_update_checker
   assert property (operation_choose |-> $countones(way_match) + $countones(stash_match) <= 1);
 
   // walk
-  a_walk_ready_with_valid :
-  assert property (acl_upd_walk_ready |-> upd_acl_walk_valid);
-
   a_walk_kind :
   assert property (upd_acl_walk_valid |-> upd_acl_walk_write.kind == RECORD_ACL);
 

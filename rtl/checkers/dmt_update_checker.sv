@@ -730,7 +730,7 @@ bind dmt_update_engine dmt_update_checker u_dmt_update_checker (
     .aclupd_cancel_index     (aclupd_command_cancel_index),
     .aclupd_log_index        (command_aclupd_log_index),
     .aclupd_log_full         (command_aclupd_log_full),
-    .aclupd_walk_ready       (aclupd_bundle_walk_ready),
+    .aclupd_walk_ready       (bundle_aclupd_walk_valid && aclupd_bundle_walk_ready),
     .lpmupd_start            (command_lpmupd_start),
     .lpmupd_command          (command_lpmupd_command),
     .lpmupd_idle             (lpmupd_idle),

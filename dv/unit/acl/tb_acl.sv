@@ -876,9 +876,10 @@ module tb_acl;
     log_count = 0;
   endtask
 
+  // the last walk write reaches the stash and the counts three cycles after
+  // it is taken
   task automatic check_occupancy(string where);
-    @(posedge clk);
-    @(posedge clk);
+    repeat (3) @(posedge clk);
     check_stash(where);
     for (int a = 0; a < ACL_TABLES; a++) begin
       if (occupancy[a] != OCCUPANCY_W'(model_occupancy[a])) begin

@@ -192,23 +192,40 @@ The update engine drives the maintenance ports, stash writes and layout
 fields of the exact-match and ACL engines from registers, so that no decode
 of an update sub-unit reaches a memory pin or a wide enable inside an engine.
 The router of each engine kind holds one request per exact-match bank or ACL
-memory and presents it until the engine takes it. The sub-unit or the walk
-sees its request taken when the register loads, which it can do in the cycle
-in which the held request is taken. A held request therefore reaches its
-memory one or two cycles after the handover, because lookups leave every
-second cycle free, and a later request to the same memory never overtakes it.
+memory and presents it until the engine takes it. A sub-unit, or the walk of
+an exact-match table, sees its request taken when the register loads, which
+it can do in the cycle in which the held request is taken. A held request
+therefore reaches its memory one or two cycles after the handover, because
+lookups leave every second cycle free, and a later request to the same
+memory never overtakes it.
 
 The ACL memories of one table share the entry and way enable of a held
-write, so a second write to that table waits until the first has been taken,
-and a walk write to the stash waits for a held memory write. A walk write
-to a memory waits for an empty register and for no write of its table to be
-held. A stash write is
-stored one cycle after its handover. The read data of the operation's ACL
-table is registered in the router before it is compared, which adds one cycle
-to every read of an ACL operation. Inside an ACL engine the stash compares
-the keys in the read issue cycle, registers the result with the flags of its
-entries and the flag owner parity of that cycle, and applies the flags in the
-next cycle, so the parity port drives registers only.
+write, so a second write to that table waits until the first has been taken.
+A stash write of the walk waits until no memory write of its table is held
+past its cycle, so a stash write and a memory write never reach the engine
+together. A stash write is stored one cycle after its handover. The read data
+of the operation's ACL table is registered in the router before it is
+compared, which adds one cycle to every read of an ACL operation. Inside an
+ACL engine the stash compares the keys in the read issue cycle, registers the
+result with the flags of its entries and the flag owner parity of that cycle,
+and applies the flags in the next cycle, so the parity port drives registers
+only.
+
+The ACL router takes the sweep and rollback writes into a walk buffer of one
+entry. ``acl_upd_walk_ready`` is the empty flag of the buffer, a register. It
+is high whether or not a write is presented, and the skid of the update
+engine counts it only for an ACL write. By the rule of the operation side,
+the buffer hands its write on to the request register of its memory, or to
+the stash register of its table, in a cycle in which that register is empty
+or its request is taken and no other write of the table is held past that
+cycle. It does so only in a cycle in which the operation side presents
+nothing to that table. The buffer is empty again in the next cycle, so the
+walk passes one ACL write every two cycles at any key spacing. During a walk
+a memory is ready at least every second cycle, so the write ahead has been
+taken by the cycle after a take and each write leaves the buffer in that
+cycle. A slot that a walk write empties is counted out when the write leaves
+the buffer, in its table, in its memory and in the mask of the memory's owner
+or of the stash slot, and the counts follow one cycle later.
 
 The route sub-unit has one request register per memory in ``dmt_lpm_cow``.
 Its address and kind load when the register is empty or its request is
@@ -219,12 +236,15 @@ memory are presented at least two cycles apart. The data presented with a
 read has no meaning.
 
 A write of a sweep or rollback lands at most two cycles after its unit takes
-it from the walk skid of the update engine. An OPEN is accepted no earlier
-than two cycles after the last walk write is taken by its unit, and the flag
-owner changes at the end of that cycle, so a lookup that sees the new flag
-owner also sees every write of the walk. Within
-an operation the moves of a cuckoo chain are one MOVE cycle apart, which keeps
-their order across the two banks.
+it from the walk skid of the update engine, and an ACL write at most three,
+because it passes the walk buffer. An OPEN is accepted no earlier than two
+cycles after the last walk write is taken by its unit, and the flag owner
+changes at the end of that cycle, so a lookup that sees the new flag owner
+issues its read three or more cycles after that take. An ACL memory takes a
+write only in a cycle without a lookup read, and an ACL stash write is
+stored by the end of the second cycle after the take, so such a lookup also
+sees every write of the walk. Within an operation the moves of a cuckoo chain
+are one MOVE cycle apart, which keeps their order across the two banks.
 
 Update engine and bundle controller
 -----------------------------------
@@ -778,6 +798,9 @@ and left less than 250 ps per border, so a register now cuts each of them:
   of each unit, the write header, the ready and the held flag leave the skid
   from registers, so the loops of the ACL and exact-match walk readies and the
   route walk valid are cut.
+* The ACL router takes the walk writes into a buffer of one entry whose empty
+  flag is the ACL walk ready (section Update registers), so the ready of the
+  ACL memories does not reach the skid.
 * The update command unit registers the log append, record, cancel, cancel
   index and policy write of the update units toward the bundle controller.
 * The maintenance ready of every route level and of the route result memory
@@ -789,8 +812,9 @@ from ``make synth-paths``:
 =====================================================  ===================  ========  ==========
 path                                                   shares ps            sum ps    left ps
 =====================================================  ===================  ========  ==========
-ACL walk ready into the skid                           94 / 518 / 379       991       338 per
-                                                                                      border (2)
+ACL walk ready into the skid                           548 / 606            1,154     513
+skid write into the ACL walk buffer                    106 / 439            545       1,122
+ACL memory ready to the ACL request registers          98 / 1,225           1,323     344
 exact-match walk ready into the skid                   94 / 380 / 380       854       406 per
                                                                                       border (2)
 route walk ready into the skid                         477 / 377            854       813
@@ -806,11 +830,13 @@ root read look-ahead to level 0                        562 / 50             612 
 level 7 read look-ahead to the result memory           885 / 49             934       733
 =====================================================  ===================  ========  ==========
 
-The first two rows still pass through a unit. The skid header reaches the ACL
-or exact-match unit, whose ready returns to the skid in the same cycle, so
-they cross two borders. The write data of the skid leaves ``dmt_upd_status``
-at 616 ps, because its head pointer drives some 456 loads, and its share in
-the receiving units was not timed.
+The exact-match row still passes through a unit. The skid header reaches the
+exact-match unit, whose ready returns to the skid in the same cycle, so it
+crosses two borders. The ACL walk buffer loads the request registers on the
+ready of the memories by the rule of the operation side, and the last ACL row
+is the longest path from that ready in the ACL update unit. The write data of
+the skid leaves ``dmt_upd_status`` at 106 ps, and its share in the receiving
+units other than the ACL update unit was not timed.
 
 Paths through a unit
 ~~~~~~~~~~~~~~~~~~~~
@@ -989,11 +1015,11 @@ shares ps         S ps   budgets ps         path
 Full-size synthesis builds the logic across the unit borders, where every
 path is timed as a whole. The ACL router registers the count enables of its
 occupancy counters, so the counts follow an accepted write one cycle later and
-no request decode of the ACL update unit reaches their adders. The ACL router
-also takes a walk write only into an empty memory register while no write of
-its table is held, so the ACL walk ready does not depend on the ready of the
-ACL memories. That rule lengthens the next open after an ACL-only commit of
-1,024 operations to 1,472 cycles (``make test``, top_reopen_acl, bound 2,304).
+no request decode of the ACL update unit reaches their adders. The ACL walk
+ready is the empty flag of the walk buffer of the ACL router, so it does not
+depend on the ready of the ACL memories. The buffer passes one write every two
+cycles, which puts the next open after an ACL-only commit of 1,024 operations
+at 2,162 cycles (``make test``, top_reopen_acl, bound 2,304).
 
 Large flop groups
 -----------------

@@ -149,13 +149,12 @@ named.
        own input and output delays of 400 ps, so the unit layouts pass
        while the block fails.
      - serious
-     - The ACL router takes a walk write only into an empty memory register
-       while no write of its table is held, which gives a feed-through of
-       518 ps. The bundle walk holds its writes in a ring whose ready reaches
-       only narrow flops, and the update engine takes the writes into a
-       registered skid, so the walk ready now crosses two borders with
-       338 ps left for each. The next open after an ACL-only commit of 1,024
-       operations takes 1,472 cycles, inside the bound of 2,304.
+     - The ACL router takes walk writes into a one-entry walk buffer whose
+       empty flag, a register, is the walk ready, so no ready of the ACL
+       memories reaches it. The bundle walk holds its writes in a ring whose
+       ready reaches only narrow flops, and the update engine takes the
+       writes into a registered skid. The next open after an ACL-only commit
+       of 1,024 operations takes 2,162 cycles, inside the bound of 2,304.
      - ``top_reopen_acl``, the ``top_walk_*`` rows, the walk proof, the
        microarchitecture, section "Paths across units".
    * - An ACL_ADD completes OK and the host reads ACL_MASK_OCCUPANCY of the
@@ -310,3 +309,43 @@ by the bound checkers of the four changes, the walk proof (tasks ``walk`` and
 ``top_walk_commit``, ``top_walk_abort``, ``top_walk_fail``,
 ``top_walk_stall``, ``top_reopen``, ``top_reset_walks``, ``top_route_mix``
 and ``lpm_x``.
+
+Walk pace and layout hold budgets
+---------------------------------
+
+Two faults were found after the layout registers were in place, one by a
+measurement at the top level and one by reading the layout constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - Table 1 has mask 0 over memories 0 to 11 and keys arrive every third
+       cycle. A bundle of 300 ACL adds commits, and the OPEN behind the
+       COMMIT completes 1,011 cycles after it (bound 856). The ABORT of the
+       same bundle takes 910 cycles (bound 664), and 1,024 adds take 3,183
+       cycles to the OPEN (bound 2,304). The ACL router loaded a walk write
+       only into an empty memory register, so each write cost the cycle in
+       which the one ahead of it was taken, and one more in a lookup cycle
+       of its memory, which at that spacing every write met.
+     - serious
+     - The walk buffer of the row above: it hands its write on in the cycle
+       in which the memory register is taken, as the operation side does,
+       so every ACL walk takes two cycles per record at every key spacing.
+     - ``top_walk_pace_acl``, ``top_walk_pace_acl_spacing``,
+       ``top_walk_pace_exact``, ``top_walk_pace_route`` and the long rows
+       ``top_walk_pace_1024`` and ``top_walk_pace_route_1024``.
+   * - A register of unit A drives an input of unit B over a short wire. A's
+       hold check only requires its output not to change before 30 ps after
+       the edge, and B's assumes its input does not change before 50 ps, so a
+       value changing at 35 ps passes both unit sign-offs and reaches B
+       15 ps earlier than B was checked for.
+     - serious
+     - Every unit input assumes a minimum delay of 30 ps, the hold that every
+       unit output keeps, in the repair and the sign-off alike, and the
+       sign-off refuses constraints in which an input assumes more.
+     - ``make pnr`` on every unit, README, section Layout units.

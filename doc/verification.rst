@@ -271,15 +271,20 @@ until its bundle ends. With random first bytes a bundle of 1,024 adds failed
 with NO_RESOURCES, and with lengths up to 64 bits a bundle of 1,024 deletes
 did, as the model predicted.
 
-On the present design every exact-match and route walk is within its bound,
-and so is every ACL walk under keys every second, fourth or sixth cycle or
-with no keys, at two cycles per record. Under keys every third, fifth or
-seventh cycle, and at mixed spacings, the ACL walks take longer. With keys
-every third cycle the OPEN behind the COMMIT of 300 ACL adds completes 1,011
-cycles after it (bound 856) and the ABORT of 300 adds 910 cycles after its
-transfer (bound 664), and at N = 1,024 the OPEN takes 3,183 cycles (bound
-2,304). The three ACL rows are therefore listed in
-``dv/known_failures.list``.
+Every walk of these rows takes the same time at every spacing and with no
+keys (``make test``, and ``make test TESTS_LIST=dv/tests_long.list`` for
+N = 1,024):
+
+===========  ===========================  ================================
+records      ABORT, N = 300 / 1,024       next OPEN, N = 300 / 1,024
+===========  ===========================  ================================
+ACL          613 / 2,061                  714 / 2,162
+exact match  314 / 1,038                  415 / 1,139
+route        597 to 606 / 1,667 to 1,711  after adds 450 to 460 /
+                                          1,361 to 1,380, after deletes
+                                          698 to 710 / 1,749 to 1,814
+bound        664 / 2,112                  856 / 2,304
+===========  ===========================  ================================
 
 Reserve release race
 --------------------

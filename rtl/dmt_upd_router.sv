@@ -183,20 +183,40 @@ module dmt_upd_router
 
   // occupancy: a slot that turns non-empty counts up, one that turns empty
   // counts down. A walk write with flags set replaces a pending entry in
-  // place and leaves the count alone.
+  // place and leaves the count alone. The four possible next counts come
+  // from the register alone, so that the request decode only selects among
+  // them and no adder follows it.
   for (genvar t = 0; t < EM_TABLES; t++) begin : g_occupancy
-    logic [EM_OCCUPANCY_W-1:0] increment;
-    logic [EM_OCCUPANCY_W-1:0] decrement;
+    logic fill;
+    logic free;
+    logic [EM_OCCUPANCY_W-1:0] occupancy_up;
+    logic [EM_OCCUPANCY_W-1:0] occupancy_down;
+    logic [EM_OCCUPANCY_W-1:0] occupancy_down_two;
+    logic [EM_OCCUPANCY_W-1:0] occupancy_next;
+    logic [2:0] count_event;
 
-    assign increment = EM_OCCUPANCY_W'(emupd_write_accept[t] && emupd_router_fill);
-    assign decrement = EM_OCCUPANCY_W'(emupd_write_accept[t] && emupd_router_free) +
-        EM_OCCUPANCY_W'(walk_frees[t]);
+    assign fill = emupd_write_accept[t] && emupd_router_fill;
+    assign free = emupd_write_accept[t] && emupd_router_free;
+    assign count_event = {fill, free, walk_frees[t]};
+
+    assign occupancy_up = occupancy_q[t] + EM_OCCUPANCY_W'(1);
+    assign occupancy_down = occupancy_q[t] - EM_OCCUPANCY_W'(1);
+    assign occupancy_down_two = occupancy_q[t] - EM_OCCUPANCY_W'(2);
+
+    always_comb begin
+      unique case (count_event)
+        3'b100: occupancy_next = occupancy_up;
+        3'b010, 3'b001, 3'b111: occupancy_next = occupancy_down;
+        3'b011: occupancy_next = occupancy_down_two;
+        default: occupancy_next = occupancy_q[t];
+      endcase
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         occupancy_q[t] <= '0;
       end else if (emupd_write_accept[t] || walk_frees[t]) begin
-        occupancy_q[t] <= occupancy_q[t] + increment - decrement;
+        occupancy_q[t] <= occupancy_next;
       end
     end
 

@@ -131,6 +131,7 @@ class dmt_test;
       "commit_point": test_commit_point();
       "stash_overflow": test_stash_overflow();
       "reopen_acl": test_reopen_acl();
+      "layout_sweep_end": test_layout_sweep_end();
       "acl_stash_full": test_acl_stash_full();
       "route_pressure": test_route_pressure();
       "cuckoo_path": test_cuckoo_path();
@@ -660,6 +661,7 @@ class dmt_test;
   extern function void pair_mates(int t, key_t key, int count, output key_t mates[$]);
   extern task test_stash_overflow();
   extern task test_reopen_acl();
+  extern task test_layout_sweep_end();
   extern function void acl_mates(int t, int mask_index, key_t base, int count,
                                  output key_t mates[$]);
   extern task watch_start();

@@ -447,3 +447,64 @@ task dmt_test::test_reopen_acl();
   quiesce();
   check_all_registers();
 endtask
+
+// A layout command of ACL table 1 (+layout=select, mask or owner) sent at every offset around
+// the end of the sweep that deletes the table's only rule, which is under mask 0. The table is
+// empty once the sweep is over, so every one completes OK.
+task dmt_test::test_layout_sweep_end();
+  string layout = "select";
+  logic [ACL_KEY_W-1:0] masks[8];
+  int memories[8] = '{2, 0, 0, 0, 0, 0, 0, 0};
+  int first_offset = 90;
+  int last_offset = 140;
+  key_sel_t selects[] = new[8];
+  start();
+  if (!model.acl_built) begin
+    dmt_report::error("the model takes the ACL engines as not built (MODEL_ACL_ENGINES)");
+    return;
+  end
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  void'($value$plusargs("layout=%s", layout));
+  foreach (masks[m]) masks[m] = '0;
+  masks[0] = byte_mask(2, 9);
+  acl_layout_setup(1, masks, memories);
+  host.gap_percent = 0;
+  foreach (selects[i]) selects[i] = dmt_layout::select_of(1, i);
+
+  for (int offset = first_offset; offset <= last_offset; offset++) begin
+    dmt_rule rule = random_acl_rule(1, 0);
+    dmt_command add;
+    dmt_command remove;
+    dmt_command commit;
+    dmt_command layout_command;
+
+    // one committed rule
+    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+    add = send(make_acl_add(rule, 1'b0), 1'b1);
+    void'(send(make_control(OP_BUNDLE_COMMIT), 1'b1));
+    wait_commands();
+    expect_status(add, STATUS_OK, "add of the one rule");
+    quiesce();
+
+    // its delete, and the layout command at the offset from the commit
+    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+    remove = send(dmt_command::acl_delete(rule, host.tag()), 1'b1);
+    commit = send(make_control(OP_BUNDLE_COMMIT), 1'b1);
+    while (!commit.accepted && !commit.lost) @(posedge vif.clk);
+    while (env.cycle < commit.last_cycle + offset) @(posedge vif.clk);
+    case (layout)
+      "mask":  layout_command = send(dmt_command::acl_mask(1, 0, masks[0], host.tag()), 1'b1);
+      "owner": layout_command = send(dmt_command::acl_owner(1, 0, 0, 1'b0, host.tag()), 1'b1);
+      default: layout_command = send(dmt_command::key_select(1, 0, 8, selects, host.tag()), 1'b1);
+    endcase
+    wait_commands();
+    expect_status(remove, STATUS_OK, "delete of the one rule");
+    expect_status(layout_command, STATUS_OK, $sformatf(
+                  "layout command sent %0d cycles after the COMMIT", offset));
+    $display("MEASURE layout=%s offset=%0d status=%s", layout, offset, status_name(
+             layout_command.status()));
+    quiesce();
+  end
+  check_all_registers();
+endtask

@@ -223,9 +223,12 @@ nothing to that table. The buffer is empty again in the next cycle, so the
 walk passes one ACL write every two cycles at any key spacing. During a walk
 a memory is ready at least every second cycle, so the write ahead has been
 taken by the cycle after a take and each write leaves the buffer in that
-cycle. A slot that a walk write empties is counted out when the write leaves
-the buffer, in its table, in its memory and in the mask of the memory's owner
-or of the stash slot, and the counts follow one cycle later.
+cycle. A slot that a walk write empties is counted out when the buffer takes
+the write, in its table, in its memory and in the mask of the memory's owner
+or of the stash slot, and the counts follow one cycle later. Counting at the
+move instead would leave the count of the last write of a sweep one cycle
+behind the bundle state, and a KEY_SELECT judged in that cycle would complete
+BUSY on a table the sweep has emptied.
 
 The route sub-unit has one request register per memory in ``dmt_lpm_cow``.
 Its address and kind load when the register is empty or its request is

@@ -282,7 +282,11 @@ module dmt_acl_router
     assign aclupd_write_accept[t] = aclupd_stash_select[t] ||
         (aclupd_router_req_write && (aclupd_select[t] & aclupd_ready[t]) != '0);
     assign walk_accept[t] = walk_stash_load[t] || walk_load[t] != '0;
-    assign walk_frees[t] = walk_accept[t] && !walk_buffer_q.active;
+
+    // A freed slot counts when the buffer takes its write, so that a layout
+    // command judged right after the walk sees the count without it.
+    assign walk_frees[t] = walk_buffer_empty_q && upd_acl_walk_valid &&
+        walk_buffer_next.table_index == table_index_t'(t) && !walk_buffer_next.active;
   end
 
   assign walk_buffer_move = walk_accept != '0;
@@ -320,9 +324,10 @@ module dmt_acl_router
   always_comb begin
     walk_free_mask = '0;
     for (int t = 0; t < ACL_TABLES; t++) begin
-      if (walk_buffer_q.table_index == table_index_t'(t)) begin
-        walk_free_mask = walk_buffer_q.in_stash ? acl_upd_stash_mask[t][walk_slot] :
-            acl_upd_owners[t][walk_buffer_q.memory].mask;
+      if (walk_buffer_next.table_index == table_index_t'(t)) begin
+        walk_free_mask = walk_buffer_next.in_stash ?
+            acl_upd_stash_mask[t][walk_buffer_next.slot] :
+            acl_upd_owners[t][walk_buffer_next.memory].mask;
       end
     end
   end
@@ -363,7 +368,8 @@ module dmt_acl_router
     for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_memory_event
       assign memory_fill[j] = fill && !aclupd_stash_select[t] && aclupd_target[j];
       assign memory_free[j] = free && !aclupd_stash_select[t] && aclupd_target[j];
-      assign memory_walk_free[j] = walk_frees[t] && walk_load[t][j];
+      assign memory_walk_free[j] = walk_frees[t] && !walk_buffer_next.in_stash &&
+          walk_buffer_next.memory == ACL_MEMORY_INDEX_W'(j);
     end
 
     // count enables

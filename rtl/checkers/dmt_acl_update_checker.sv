@@ -70,7 +70,10 @@ module dmt_acl_update_checker
   // verilator lint_on UNUSEDSIGNAL
   logic [TABLE_INDEX_W-1:0] held_table;
   logic [ACL_MEMORY_INDEX_W-1:0] held_memory;
-  logic [ACL_MASK_INDEX_W-1:0] held_free_mask;
+  logic [TABLE_INDEX_W-1:0] taken_table;
+  logic [ACL_MEMORY_INDEX_W-1:0] taken_memory;
+  logic [ACL_MASK_INDEX_W-1:0] taken_free_mask;
+  logic taken_free;
   acl_entry_t held_entry;
   logic held_free;
   logic operation_idle_q;
@@ -138,9 +141,14 @@ module dmt_acl_update_checker
   assign held_table = TABLE_INDEX_W'(walk_held_write_q.em_table);
   assign held_memory = walk_held_write_q.bucket[ACL_BUCKET_W+:ACL_MEMORY_INDEX_W];
   assign held_free = walk_held_write_q.entry == '0;
-  assign held_free_mask = walk_held_write_q.in_stash ?
-      acl_upd_stash_mask[held_table][walk_held_write_q.slot] :
-      acl_upd_owners[held_table][held_memory].mask;
+
+  // the write being taken, whose freed slot the counts follow
+  assign taken_table = TABLE_INDEX_W'(upd_acl_walk_write.em_table);
+  assign taken_memory = upd_acl_walk_write.bucket[ACL_BUCKET_W+:ACL_MEMORY_INDEX_W];
+  assign taken_free = upd_acl_walk_write.entry == '0;
+  assign taken_free_mask = upd_acl_walk_write.in_stash ?
+      acl_upd_stash_mask[taken_table][upd_acl_walk_write.slot] :
+      acl_upd_owners[taken_table][taken_memory].mask;
 
   always_comb begin
     held_entry = '0;
@@ -160,15 +168,17 @@ module dmt_acl_update_checker
       expected_stash_load[held_table] = 1'b1;
     end else begin
       expected_load[held_table][held_memory] = 1'b1;
-      expected_memory_free[held_table][held_memory] = held_free;
     end
-    expected_table_free[held_table] = held_free;
-    expected_mask_free[held_table][held_free_mask] = held_free;
+    if (!upd_acl_walk_write.in_stash) begin
+      expected_memory_free[taken_table][taken_memory] = taken_free;
+    end
+    expected_table_free[taken_table] = taken_free;
+    expected_mask_free[taken_table][taken_free_mask] = taken_free;
   end
 
-  // The counts follow a move two cycles later. No operation is running, so
-  // nothing else changes them in between.
-  assign count_window = walk_move && operation_idle && operation_idle_q;
+  // The counts follow a take two cycles later, before the write leaves the
+  // buffer. No operation is running, so nothing else changes them in between.
+  assign count_window = walk_take && operation_idle && operation_idle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

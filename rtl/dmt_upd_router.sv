@@ -204,7 +204,7 @@ module dmt_upd_router
     assign occupancy_down_two = occupancy_q[t] - EM_OCCUPANCY_W'(2);
 
     always_comb begin
-      unique case (count_event)
+      case (count_event)
         3'b100: occupancy_next = occupancy_up;
         3'b010, 3'b001, 3'b111: occupancy_next = occupancy_down;
         3'b011: occupancy_next = occupancy_down_two;

@@ -40,9 +40,10 @@ ifeq ($(DMT_UNIT),dmt_upd_command)
 export CORE_UTILIZATION = 20
 endif
 
-# dmt_em_maint: 36,893 port bits need 1,019 um of perimeter on two layer pairs, the die at 25% has 944 um
+# dmt_em_maint: 36,893 port bits need 1,019 um of perimeter on two layer pairs, the die at 25% has 944 um.
+# At 20% (1,053 um) the router left a short between two input nets at the die's edge on M6.
 ifeq ($(DMT_UNIT),dmt_em_maint)
-export CORE_UTILIZATION = 20
+export CORE_UTILIZATION = 18
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif

@@ -349,3 +349,37 @@ measurement at the top level and one by reading the layout constraints.
        unit output keeps, in the repair and the sign-off alike, and the
        sign-off refuses constraints in which an input assumes more.
      - ``make pnr`` on every unit, README, section Layout units.
+
+Review of the ACL walk buffer
+-----------------------------
+
+The walk buffer of the ACL router was read by a reviewer who had no part in
+it, with the interface specification and the microarchitecture. The reviewer
+worked a walk write against an operation write of the same table, stash and
+memory walk writes back to back in both orders, walk writes to one memory and
+to several under lookups at every key spacing, the last write of a sweep
+against the waiting OPEN or ABORT, register reads and lookups after the
+commit point, reset with the buffer full and the first cycle after it, the
+counts of a freeing write, and writes of table 5 behind table 1, and timed the
+walk ready again. One case failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - Table 1 holds one committed rule. A bundle deletes it and commits, and
+       a KEY_SELECT of table 1 is taken in the cycle in which the sweep's
+       only write enters the walk buffer. The command is judged two cycles
+       later, when the bundle state is IDLE but the occupancy has not yet
+       counted the freed slot, because the count followed the move out of the
+       buffer, and it completes BUSY on an empty table.
+     - minor
+     - A freed slot is counted when the buffer takes the write, from the
+       write taken, so the count is as early as before the buffer.
+     - ``top_layout_sweep_end_select``, ``_mask`` and ``_owner``, and the
+       count assertions of the ACL update unit's bound checker.
+

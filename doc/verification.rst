@@ -286,6 +286,17 @@ route        597 to 606 / 1,667 to 1,711  after adds 450 to 460 /
 bound        664 / 2,112                  856 / 2,304
 ===========  ===========================  ================================
 
+Layout commands at the end of a sweep
+-------------------------------------
+
+The ``top_layout_sweep_end_*`` rows commit one ACL rule of table 1, delete
+it in the next bundle and send a KEY_SELECT, ACL_MASK or ACL_OWNER of table 1
+right behind the COMMIT at every offset from 90 to 140 cycles after its
+acceptance. One offset puts the command into the cycle in which the sweep's
+only write reaches the ACL router, so the command is judged while that write
+is still on its way to the memory. The table is empty after the sweep, and
+the model expects OK at every offset.
+
 Reserve release race
 --------------------
 

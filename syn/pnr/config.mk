@@ -41,9 +41,9 @@ export CORE_UTILIZATION = 20
 endif
 
 # dmt_em_maint: 36,893 port bits need 1,019 um of perimeter on two layer pairs, the die at 25% has 944 um.
-# At 20% (1,053 um) the router left a short between two input nets at the die's edge on M6.
+# At 20% (1,053 um) and 18% (1,110 um) the router left shorts between input nets at the die's edge.
 ifeq ($(DMT_UNIT),dmt_em_maint)
-export CORE_UTILIZATION = 18
+export CORE_UTILIZATION = 16
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif

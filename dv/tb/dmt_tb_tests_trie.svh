@@ -110,6 +110,7 @@ class dmt_trie_tests;
 
   task read_free(string what, output logic [15:0] free[9]);
     test.quiesce();
+    settle();
     test.read_lpm_free(free);
     $display("MEASURE %s routes=%0d free_nodes_by_level=%s", what, model.store[3].count(),
              test.lpm_free_text(free));

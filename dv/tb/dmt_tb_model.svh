@@ -164,6 +164,7 @@ class dmt_route_space;
   int reserve_at[9][int];
   bit reserve_used[9][int];
   int retired_at[9][int];
+  bit reserve_split[9][int];
 
   function new();
     for (int m = 0; m < 9; m++)
@@ -177,6 +178,7 @@ class dmt_route_space;
       other.reserve_at[m] = reserve_at[m];
       other.reserve_used[m] = reserve_used[m];
       other.retired_at[m] = retired_at[m];
+      other.reserve_split[m] = reserve_split[m];
     end
     other.routes_at = routes_at;
     other.children_at = children_at;
@@ -300,8 +302,10 @@ class dmt_route_space;
       end
       begin
         int present_order = block_order[id];
+        // An upper half split off by an earlier fallback of this bundle becomes a reserve block
+        // only at the sweep, so no later delete of the bundle may fall back on it.
         if (!reserve_at[m].exists(present_order) || reserve_used[m].exists(present_order) ||
-            order < present_order - 1) begin
+            reserve_split[m].exists(present_order) || order < present_order - 1) begin
           ok = 1'b0;
           break;
         end
@@ -334,8 +338,10 @@ class dmt_route_space;
         int present_order = block_order[id];
         reserve_used[m][present_order] = 1'b1;
         retired_at[m][present_order] = block_address[id];
-        if (order < present_order && !reserve_at[m].exists(order))
+        if (order < present_order && !reserve_at[m].exists(order)) begin
           reserve_at[m][order] = placed[i] + (1 << order);
+          reserve_split[m][order] = 1'b1;
+        end
       end else if (reserved[i] >= 0) reserve_at[m][order] = reserved[i];
       block_memory[id] = m;
       block_address[id] = placed[i];
@@ -383,6 +389,7 @@ class dmt_route_space;
       reserve_at[m] = kept;
       reserve_used[m].delete();
       retired_at[m].delete();
+      reserve_split[m].delete();
     end
     block_new.delete();
 

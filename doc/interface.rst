@@ -459,7 +459,9 @@ its size would need, is not free, it places the array in the reserve block of
 the array's present size instead, and the sweep refills the reserve from the
 block the delete retired. An array that has shrunk to half that size takes the
 lower half of the reserve block, and the sweep keeps the upper half as the
-reserve block of the smaller size or frees it. In a bundle whose only route
+reserve block of the smaller size or frees it. Until that sweep the upper
+half is no reserve block, so no later delete of the same bundle falls back on
+it. In a bundle whose only route
 operation is one ROUTE_DELETE of a present route, that delete therefore never
 fails with NO_RESOURCES, whatever the history. In a bundle of several route
 operations, whether an operation fails with NO_RESOURCES follows from where

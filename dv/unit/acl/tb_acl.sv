@@ -876,8 +876,7 @@ module tb_acl;
     log_count = 0;
   endtask
 
-  // the last walk write reaches the stash and the counts three cycles after
-  // it is taken
+  // the last walk write reaches the stash three cycles after it is taken
   task automatic check_occupancy(string where);
     repeat (3) @(posedge clk);
     check_stash(where);

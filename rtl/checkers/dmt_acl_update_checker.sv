@@ -84,7 +84,7 @@ module dmt_acl_update_checker
   logic [ACL_TABLES-1:0][ACL_MASKS-1:0] expected_mask_free;
   logic [ACL_TABLES-1:0][ACL_MEMORIES-1:0] expected_memory_free;
 
-  // counts before a move and the frees it must add
+  // counts before a take and the frees it must add
   logic [1:0] count_check_q;
   logic [ACL_TABLES-1:0][OCCUPANCY_W-1:0] occupancy_before_q;
   logic [ACL_TABLES-1:0][ACL_MASKS-1:0][OCCUPANCY_W-1:0] mask_occupancy_before_q;
@@ -313,8 +313,8 @@ module dmt_acl_update_checker
     cover property ((upd_acl_req_valid[t] & upd_acl_req_write[t] & ~acl_upd_req_ready[t]) != '0);
 
     // A moved walk write is presented unchanged in the next cycle, in which
-    // the shadow still holds it because the buffer was full. A slot that it
-    // empties is counted once, in its table, mask and memory.
+    // the shadow still holds it because the buffer was full. A slot that a
+    // taken write empties is counted once, in its table, mask and memory.
     a_walk_stash_data :
     assert property (walk_stash_load[t] |=> upd_acl_stash_write[t] &&
         upd_acl_stash_index[t] == walk_held_write_q.slot &&

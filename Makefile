@@ -55,7 +55,7 @@ COVERAGE_SKIP ?= top_fill_t4 top_reset_x top_random_traffic_x top_churn top_layo
 	top_route_reopen top_reopen top_reopen_acl top_acl_capacity_spread top_trie_level_full \
 	top_trie_all_roots top_trie_reopen top_route_pressure_race top_route_pressure_fragment \
 	top_walk_abort top_walk_fail top_walk_pace_acl top_walk_pace_acl_spacing top_walk_pace_exact \
-	top_walk_pace_route
+	top_walk_pace_route top_walk_pace_exact_t0 top_walk_pace_exact_t2 top_walk_pace_exact_t4
 # the coverage counters make a test up to twice as slow as in make test
 COVERAGE_TIMEOUT ?= 1200
 

@@ -6,7 +6,9 @@ typedef enum int {
 
 // bundles of adds of one kind, rolled back by ABORT or swept after a COMMIT, and the deletes of
 // the committed adds, each closing command with an OPEN right behind it, under keys at one
-// spacing from the first operation of the bundle to the end of its walk
+// spacing from the first operation of the bundle to the end of its walk. Exact-match adds go
+// round the tables of +exact_tables (0, 2 and 4 unless given), and +key_table=t leads every key
+// to table t.
 class dmt_walk_pace_tests;
   localparam int SPACING_NONE = 0;
   localparam int SPACING_MIX = -1;
@@ -24,6 +26,8 @@ class dmt_walk_pace_tests;
 
   int vrfs[$];
   int route_longest;
+  int exact_tables[$];
+  int key_table;
   bit used[string];
   int figures;
   int over_bound;
@@ -54,6 +58,10 @@ class dmt_walk_pace_tests;
         start = i + 1;
       end
     end
+  endfunction
+
+  static function bit exact_table(int t);
+    return t >= 0 && t < int'(TABLE_COUNT) && TABLE_KIND[t] == KIND_EXACT;
   endfunction
 
   static function bit spacing_of(string name, output int value);
@@ -90,6 +98,7 @@ class dmt_walk_pace_tests;
     string size_words[$];
     string spacing_words[$];
     string walk_words[$];
+    string table_words[$];
     pace_kind_e kinds[$];
     int sizes[$];
     bit walks[string];
@@ -100,6 +109,18 @@ class dmt_walk_pace_tests;
     words("sizes", "300", size_words);
     words("spacings", "3", spacing_words);
     words("walks", "abort,commit,delete", walk_words);
+    words("exact_tables", "0,2,4", table_words);
+    key_table = -1;
+    void'($value$plusargs("key_table=%d", key_table));
+    foreach (table_words[i]) begin
+      int t = table_words[i].atoi();
+      if (table_words[i] != $sformatf("%0d", t) || !exact_table(t))
+        dmt_report::error({"no exact-match table ", table_words[i]});
+      else exact_tables.push_back(t);
+    end
+    if (exact_tables.size() == 0) dmt_report::error("no exact-match table for the adds");
+    if (key_table != -1 && !exact_table(key_table))
+      dmt_report::error($sformatf("keys are led to an exact-match table, not to %0d", key_table));
     foreach (kind_words[i]) begin
       case (kind_words[i])
         "exact": kinds.push_back(PACE_EXACT);
@@ -166,6 +187,18 @@ class dmt_walk_pace_tests;
              keys_scheduled);
     test.quiesce();
     test.check_all_registers();
+    // every packet executes table 0, and the register check above holds the block's counts
+    // to the model's
+    if (key_table > 0 && model.lookup_count[key_table] != model.lookup_count[0])
+      dmt_report::error($sformatf(
+                        "keys were to execute table %0d: %0d of %0d did",
+                        key_table,
+                        model.lookup_count[key_table],
+                        model.lookup_count[0]
+                        ));
+    if (key_table >= 0)
+      $display("MEASURE walk_pace key_table=%0d executed=%0d of %0d keys", key_table,
+               model.lookup_count[key_table], model.lookup_count[0]);
   endtask
 
   // mask 0 of table 1 compares every key bit and owns memories 0 to 11, and table 0 entries
@@ -194,6 +227,13 @@ class dmt_walk_pace_tests;
     end
     parser.hit_percent = '{40, 60, 40, 0, 40, 0};
     parser.recent_percent = 30;
+    // No key is placed to hit a table before the key table, so each of them misses and its
+    // reset miss policy leads on. ACL rules and routes would hit, so they stay out of such runs.
+    if (key_table >= 0) begin
+      foreach (parser.hit_percent[t]) if (t < key_table) parser.hit_percent[t] = 0;
+      if (key_table > 0 && (acl || route))
+        dmt_report::error("keys are led past table 0 only in a run of exact-match bundles");
+    end
   endtask
 
   function dmt_rule fresh(pace_kind_e kind, int index);
@@ -203,8 +243,7 @@ class dmt_walk_pace_tests;
     do begin
       case (kind)
         PACE_EXACT: begin
-          int tables[3] = '{0, 2, 4};
-          int t = tables[index%3];
+          int t = exact_tables[index%exact_tables.size()];
           rule = test.random_rule(t, dmt_layout::random_key(t));
         end
         PACE_ACL: begin

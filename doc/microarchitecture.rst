@@ -181,9 +181,11 @@ Ready is driven from a register. A lookup valid at the key stage reads both
 banks in the next cycle, so the engine sets the ready of cycle k+1 from the
 lookup start of cycle k and the next state of the clear. Each ACL memory does
 the same with its lookup valid of s1, the owner written in that cycle and
-the next state of the clear, because its read issue follows in s2. The value
-is the same as that of the slot arbiter in every cycle, and the bound
-checkers compare the two.
+the next state of the clear, because its read issue follows in s2. After the
+clear the value is the same as that of the slot arbiter in every cycle. The
+bound checkers require it to equal the clear's done with no read issue in
+that cycle, and the ACL checker compares it with the arbiter's ready as
+well.
 
 Update registers
 ~~~~~~~~~~~~~~~~
@@ -197,7 +199,12 @@ an exact-match table, sees its request taken when the register loads, which
 it can do in the cycle in which the held request is taken. A held request
 therefore reaches its memory one or two cycles after the handover, because
 lookups leave every second cycle free, and a later request to the same
-memory never overtakes it.
+memory never overtakes it. A lookup takes both banks of its table in its read
+issue cycle, so the walk writes to one bank pass one in each cycle without a
+read issue in that table, which is one every two cycles while the table
+executes a key every second cycle. The other bank, the other tables and the
+stashes have registers of their own, and a walk whose writes go to tables 0,
+2 and 4 in turn passes one write per cycle at any key spacing.
 
 The ACL memories of one table share the entry and way enable of a held
 write, so a second write to that table waits until the first has been taken.
@@ -350,8 +357,8 @@ exactly while the skid holds a write. The walk ends only once every write is
 taken and ``upd_bundle_walk_held`` is low, so its done comes in the cycle after
 the last write reaches its unit. The end of the sweep or rollback, the route
 flip or discard and an OPEN behind the walk therefore never overtake a write
-in the skid. A write takes one cycle longer than before to reach its unit, and
-one write per cycle still passes while the target unit is ready.
+in the skid. The skid adds one cycle on the way to the unit, and one write per
+cycle passes while the target unit is ready.
 
 The skid keeps the header fields of its oldest write (``kind``, ``em_table``,
 ``in_stash``, ``bank``, ``bucket`` and ``slot``) in a register of their own,

@@ -87,11 +87,14 @@ commit point                                   top_commit_timing, top_route_comm
 next OPEN within 2N + 256 cycles               top_reopen, top_reopen_acl,
                                                top_trie_reopen, top_route_reopen,
                                                top_sweep_reopen
-ABORT and next OPEN under keys every 2 to 7    top_walk_pace_acl,
-cycles                                         top_walk_pace_acl_spacing,
+ABORT and next OPEN under paced keys           top_walk_pace_acl,
+                                               top_walk_pace_acl_spacing,
                                                top_walk_pace_exact,
+                                               top_walk_pace_exact_t0, _t2, _t4,
                                                top_walk_pace_route,
-                                               top_walk_pace_1024 and
+                                               top_walk_pace_1024,
+                                               top_walk_pace_exact_t0_1024,
+                                               _t2_1024, _t4_1024 and
                                                top_walk_pace_route_1024
                                                (``dv/tests_long.list``)
 route table free space and the delete reserve  top_trie_level_full, top_trie_grow_abort,
@@ -247,23 +250,42 @@ stream is always ready. The ABORT is timed from its transfer to its
 completion against 2N + 64, and the OPEN behind a COMMIT from the transfer
 of the COMMIT to the OPEN's completion against 2N + 256, as the interface
 specification gives them (section Commit point). Exact-match adds go to
-tables 0, 2 and 4 in turn. ACL adds go to mask 0 of table 1, which compares
-every key bit and owns memories 0 to 11, with random priorities and rule
-ids. Routes are spread over 16 VRFs and both families. Every walk is printed
-on a ``MEASURE walk_pace`` line with its kind, N, spacing, cycles and bound.
+tables 0, 2 and 4 in turn, except in the rows named for one table, whose
+adds all go to that table. Their keys are not placed to hit an earlier
+table, and the earlier tables hold no entries, so each of them misses and
+its reset miss policy leads the key on. Such a row fails unless the model
+counts every key as executing the table (its lookup count equal to that of
+table 0, which every packet executes), and the register check holds the
+block's counts to the model's. ACL adds go to mask 0 of table 1, which
+compares every key bit and owns memories 0 to 11, with random priorities and
+rule ids. Routes are spread over 16 VRFs and both families. Every walk is
+printed on a ``MEASURE walk_pace`` line with its kind, N, spacing, cycles
+and bound.
 
-==========================  ============  ==========  ====================================
-row                         records       N           key spacings
-==========================  ============  ==========  ====================================
-top_walk_pace_acl           ACL           300, 1,024  3, mix, 2
-top_walk_pace_acl_spacing   ACL           300         4, 5, 6, 7, none
-top_walk_pace_exact         exact match   300         2 to 7, mix, none
-top_walk_pace_route         route         300         2 to 7, mix, none
-top_walk_pace_1024          ACL, exact    1,024       2 to 7, mix, none
-                            match                     (``dv/tests_long.list``)
-top_walk_pace_route_1024    route         1,024       2 to 7, mix, none
-                                                      (``dv/tests_long.list``)
-==========================  ============  ==========  ====================================
+============================  ============  ==========  ==========================
+row                           records       N           key spacings
+============================  ============  ==========  ==========================
+top_walk_pace_acl             ACL           300, 1,024  3, mix, 2
+top_walk_pace_acl_spacing     ACL           300         4, 5, 6, 7, none
+top_walk_pace_exact           exact match   300         2 to 7, mix, none
+top_walk_pace_exact_t0        exact match,  300         2 to 7, mix, none
+                              table 0
+top_walk_pace_exact_t2        exact match,  300         2 to 7, mix, none
+                              table 2
+top_walk_pace_exact_t4        exact match,  300         2 to 7, mix, none
+                              table 4
+top_walk_pace_route           route         300         2 to 7, mix, none
+top_walk_pace_1024            ACL, exact    1,024       2 to 7, mix, none
+                              match                     (``dv/tests_long.list``)
+top_walk_pace_exact_t0_1024   exact match,  1,024       2 to 7, mix, none
+                              table 0                   (``dv/tests_long.list``)
+top_walk_pace_exact_t2_1024   exact match,  1,024       2 to 7, mix, none
+                              table 2                   (``dv/tests_long.list``)
+top_walk_pace_exact_t4_1024   exact match,  1,024       2 to 7, mix, none
+                              table 4                   (``dv/tests_long.list``)
+top_walk_pace_route_1024      route         1,024       2 to 7, mix, none
+                                                        (``dv/tests_long.list``)
+============================  ============  ==========  ==========================
 
 Routes share four first bytes, and in bundles of more than 300 they are at
 most 24 bits long. Each route operation can leave a block in every memory
@@ -271,20 +293,46 @@ until its bundle ends. With random first bytes a bundle of 1,024 adds failed
 with NO_RESOURCES, and with lengths up to 64 bits a bundle of 1,024 deletes
 did, as the model predicted.
 
-Every walk of these rows takes the same time at every spacing and with no
-keys (``make test``, and ``make test TESTS_LIST=dv/tests_long.list`` for
-N = 1,024):
+ACL walks and exact-match walks over tables 0, 2 and 4 in turn take the
+same time at every spacing and with no keys, and route walks stay within the
+ranges of the table (``make test``, and ``make test
+TESTS_LIST=dv/tests_long.list`` for N = 1,024):
 
-===========  ===========================  ================================
-records      ABORT, N = 300 / 1,024       next OPEN, N = 300 / 1,024
-===========  ===========================  ================================
-ACL          613 / 2,061                  714 / 2,162
-exact match  314 / 1,038                  415 / 1,139
-route        597 to 606 / 1,667 to 1,711  after adds 450 to 460 /
-                                          1,361 to 1,380, after deletes
-                                          698 to 710 / 1,749 to 1,814
-bound        664 / 2,112                  856 / 2,304
-===========  ===========================  ================================
+====================  ===========================  ================================
+records               ABORT, N = 300 / 1,024       next OPEN, N = 300 / 1,024
+====================  ===========================  ================================
+ACL                   613 / 2,061                  714 / 2,162
+exact match in turn   314 / 1,038                  415 / 1,139
+route                 597 to 606 / 1,667 to 1,711  after adds 450 to 460 /
+                                                   1,361 to 1,380, after deletes
+                                                   698 to 710 / 1,749 to 1,814
+bound                 664 / 2,112                  856 / 2,304
+====================  ===========================  ================================
+
+Walk writes to one exact-match bank take only the cycles that the lookups of
+their table leave free, so the walks of the rows named for one table slow
+down as the keys come closer. The table gives the range over tables 0, 2 and
+4 of ``top_walk_pace_exact_t0``, ``_t2`` and ``_t4`` (``make test``, N = 300)
+and of their ``_1024`` forms (``make test TESTS_LIST=dv/tests_long.list``),
+one seed each, and for the next OPEN the range over the commits of adds and
+of deletes. At N = 1,024 table 0 is the quickest at spacings 2 and 3 (1,991
+and 1,483 for the ABORT). A rollback of adds that all land in one bank takes
+2N + 13 cycles under a key every second cycle, the slowest walk measured.
+
+=======  ===========  ===============  =============  ===============
+keys     ABORT,       ABORT,           next OPEN,     next OPEN,
+every    N = 300      N = 1,024        N = 300        N = 1,024
+=======  ===========  ===============  =============  ===============
+2        613          1,991 to 2,061   713            2,071 to 2,161
+3        463          1,483 to 1,549   564            1,602 to 1,650
+4        413          1,359 to 1,379   513 to 514     1,442 to 1,479
+5        388 to 389   1,274 to 1,293   489 to 490     1,374 to 1,395
+6        373 to 374   1,229 to 1,243   474 to 475     1,325 to 1,344
+7        363 to 364   1,197 to 1,208   464 to 465     1,291 to 1,310
+mix      506 to 513   1,660 to 1,716   610 to 619     1,767 to 1,829
+none     314          1,038            415            1,139
+bound    664          2,112            856            2,304
+=======  ===========  ===============  =============  ===============
 
 Layout commands at the end of a sweep
 -------------------------------------

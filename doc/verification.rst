@@ -212,13 +212,17 @@ allocates before the release is done, so it is not shown to fail on one.
 Counter timing
 --------------
 
-``top_counters`` reads every counter under traffic. A read of
-``OVERRUN_COUNT``, ``RESULT_COUNT``, ``DROP_COUNT`` or ``PUNT_COUNT`` must
-give exactly the events seen at the ports up to two cycles before the read,
-and a read of a table counter any count between the packets whose results
-have left and those that have entered. Reads accepted 0, 1 and 2 cycles
-after a dropped key and after a result check the boundary of the port
-counters.
+``top_counters`` reads the four port counters and the 18 table counters
+under traffic. A read of ``OVERRUN_COUNT``, ``RESULT_COUNT``,
+``DROP_COUNT`` or ``PUNT_COUNT`` must give exactly the events seen at the
+ports up to two cycles before the read, and a read of a table counter any
+count between the packets whose results have left and those that have
+entered. Reads accepted 0, 1 and 2 cycles after a dropped key and after a
+result check the boundary of ``OVERRUN_COUNT`` and ``RESULT_COUNT``. No read
+is placed next to a result with disposition drop or punt, so the boundary of
+``DROP_COUNT`` and ``PUNT_COUNT`` is checked only where a random read falls
+on it. ``COMMIT_COUNT``, ``ABORT_COUNT`` and ``FAIL_COUNT`` are not among
+these reads.
 
 ``top_counters_cycle`` runs the same traffic, sets every miss policy to goto
 the next table, and then checks the boundary of the table counters with
@@ -519,7 +523,7 @@ it allows TABLE_FULL only for a full bucket pair or from the fill figure of
 chains, which brings the occupancy at the last add to 3,702. The row passes
 in ``make test``, and with seeds 88 and 89 as well. A coverage run of this
 row alone, with the options of ``make coverage``, counted all nine
-``cuckoo_path`` bins. The whole ``make coverage`` has not been run with it.
+``cuckoo_path`` bins, and the row is part of ``make coverage``.
 
 ======================================  ==================================================
 bin                                     reached by

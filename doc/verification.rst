@@ -110,7 +110,8 @@ one key every second cycle with no drop        top_full_rate
 overrun of keys closer than two cycles         top_overrun, top_counters
 completion back-pressure                       top_completion_backpressure
 registers, counters and interrupts             top_registers, top_counters, regs_header
-counter timing                                 top_counters, top_counters_cycle
+counter timing                                 top_counters, top_counters_cycle,
+                                               top_counters_disposition
 reset and initialization time                  top_reset, top_reset_walks,
                                                top_reset_walks_cuckoo
 fill to 90% with no failed insert              top_fill_t0, top_fill_t4                     ``occupancy.fill``
@@ -218,11 +219,9 @@ under traffic. A read of ``OVERRUN_COUNT``, ``RESULT_COUNT``,
 ports up to two cycles before the read, and a read of a table counter any
 count between the packets whose results have left and those that have
 entered. Reads accepted 0, 1 and 2 cycles after a dropped key and after a
-result check the boundary of ``OVERRUN_COUNT`` and ``RESULT_COUNT``. No read
-is placed next to a result with disposition drop or punt, so the boundary of
-``DROP_COUNT`` and ``PUNT_COUNT`` is checked only where a random read falls
-on it. ``COMMIT_COUNT``, ``ABORT_COUNT`` and ``FAIL_COUNT`` are not among
-these reads.
+result check the boundary of ``OVERRUN_COUNT`` and ``RESULT_COUNT``.
+``COMMIT_COUNT``, ``ABORT_COUNT`` and ``FAIL_COUNT`` are not among these
+reads.
 
 ``top_counters_cycle`` runs the same traffic, sets every miss policy to goto
 the next table, and then checks the boundary of the table counters with
@@ -237,6 +236,24 @@ that includes a key and prints it. On the present design (``make test``)
 that read comes two cycles after the result for every table counter. An
 earlier revision counted a packet as it executed each table, 86, 74, 64, 31,
 18 and 6 cycles before its result for tables 0 to 5, and failed the row.
+
+``top_counters_disposition`` runs the same traffic and then checks the
+boundary of ``DROP_COUNT`` and ``PUNT_COUNT``. For each table in turn it
+commits a drop policy, and then a punt policy, on that table with every other
+miss policy set to goto the next table, and draws keys that the model
+predicts to end with that disposition at that table. Every read has fresh
+keys. A lone key is read one cycle before its result, in the cycle of its
+result, and one, two and three cycles after it. Two keys two cycles apart
+are read zero, one and two cycles after the second result, so a read in the
+cycle of a counted result must already include the result two cycles before
+it. The expected value is the model's count before the keys plus the keys
+whose result is at least two cycles before the read, and each of the 96 reads
+must give exactly that value. A design that counted a result one cycle early
+fails the read one cycle after it, and one that counted it one cycle late
+fails the read two cycles after it. The row then searches for the first read
+that includes a lone key and prints it. On the present design
+(``make test``) that read comes two cycles after the result for both
+counters and every deciding table.
 
 Walks under paced keys
 ----------------------

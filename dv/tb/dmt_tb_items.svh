@@ -439,6 +439,9 @@ localparam int LIVE_LOOKUPS = 5;
 localparam int LIVE_HITS = 11;
 localparam int LIVE_COUNTS = 17;
 
+// a counter of keys or results includes one from this many cycles after it is seen at its port
+localparam int COUNT_FIRST_READ = 2;
+
 // a register access
 class dmt_axil_request;
   bit write;

@@ -118,7 +118,7 @@ class dmt_test;
       "reset_walks": test_reset_walks();
       "route_mix": test_route_mix();
       "acl_mix": test_acl_mix();
-      "counters", "counter_cycle": test_counters();
+      "counters", "counter_cycle", "counter_disposition": test_counters();
       "acl_capacity": test_acl_capacity();
       "acl_layout": test_acl_layout();
       "route_cover": test_route_cover();
@@ -652,6 +652,8 @@ class dmt_test;
   extern task test_acl_mix();
   extern task check_live_counter(logic [15:0] address, longint not_before, output bit checked,
                                  output longint accepted);
+  extern task read_around_disposition(int t, logic [1:0] disposition, int keys, int offset,
+                                      bit check, output int counted, output bit failed);
   extern task test_counters();
   extern task test_acl_capacity();
   extern task test_acl_layout();

@@ -380,6 +380,101 @@ task dmt_test::check_live_counter(logic [15:0] address, longint not_before, outp
                       ));
 endtask
 
+// Keys two cycles apart that the model ends with the disposition at table t, then one read of
+// that disposition's counter at the offset from the last key's result. With check set, the read
+// must count exactly the keys whose result is COUNT_FIRST_READ or more cycles before it.
+task dmt_test::read_around_disposition(int t, logic [1:0] disposition, int keys, int offset,
+                                       bit check, output int counted, output bit failed);
+  string counter_name = disposition == DISP_DROP ? "DROP_COUNT" : "PUNT_COUNT";
+  dmt_axil_request request = new();
+  hv_t keys_found[$];
+  longint key_cycle;
+  longint read_cycle;
+  longint limit;
+  int unsigned count_before;
+  int unsigned count_after;
+  int unsigned expected;
+  counted = -1;
+  failed = 1'b0;
+
+  for (int i = 0; i < keys; i++) begin
+    bit found = 1'b0;
+    for (int tries = 0; tries < 20000 && !found; tries++) begin
+      hv_t hv = parser.make_hv();
+      dmt_result predicted = model.predict(hv, '0, model.epoch);
+      found = predicted.disposition == disposition && int'(predicted.deciding_table) == t;
+      if (found) keys_found.push_back(hv);
+    end
+    if (!found) begin
+      dmt_report::error($sformatf("no key found that ends in %s at table %0d", counter_name, t));
+      failed = 1'b1;
+      return;
+    end
+  end
+
+  // expected count from the model
+  count_before = disposition == DISP_DROP ? model.drop_count : model.punt_count;
+  key_cycle = env.cycle + 8;
+  if (key_cycle < last_scheduled + 3) key_cycle = last_scheduled + 3;
+  foreach (keys_found[i]) parser.schedule[key_cycle+2*i] = keys_found[i];
+  last_scheduled = key_cycle + 2 * (keys - 1);
+  read_cycle = last_scheduled + longint'(LATENCY) + longint'(offset);
+  expected = count_before;
+  foreach (keys_found[i])
+    if (key_cycle + 2 * i + longint'(LATENCY) + longint'(COUNT_FIRST_READ) <= read_cycle)
+      expected++;
+
+  request.address = disposition == DISP_DROP ? 16'h034 : 16'h038;
+  request.not_before = read_cycle;
+  host.reads.push_back(request);
+  limit = read_cycle + 2000;
+  while (!request.done && !request.lost && env.cycle < limit) @(posedge vif.clk);
+  quiesce();
+
+  count_after = disposition == DISP_DROP ? model.drop_count : model.punt_count;
+  if (count_after != count_before + keys)
+    dmt_report::error($sformatf(
+                      "the model counted %0d in %s for the keys from cycle %0d, %0d intended",
+                      count_after - count_before,
+                      counter_name,
+                      key_cycle,
+                      keys
+                      ));
+  if (!request.done || request.address_cycle != read_cycle || request.response !== 2'b00 ||
+      $isunknown(request.read_data) || request.read_data < count_before ||
+      request.read_data > count_before + keys) begin
+    dmt_report::error($sformatf(
+                      "read of %s for %0d key(s) from cycle %0d ending at table %0d: done %0b, taken at cycle %0d for %0d, response %0d, data %0d, %0d before the keys",
+                      counter_name,
+                      keys,
+                      key_cycle,
+                      t,
+                      request.done,
+                      request.address_cycle,
+                      read_cycle,
+                      request.response,
+                      request.read_data,
+                      count_before
+                      ));
+    failed = 1'b1;
+    return;
+  end
+  counted = int'(request.read_data - count_before);
+  if (check && request.read_data != expected)
+    dmt_report::error($sformatf(
+                      "%s read %0d in cycle %0d, %0d cycle(s) from the result of the last of %0d key(s) two cycles apart from cycle %0d ending at table %0d, expected %0d (%0d before the keys)",
+                      counter_name,
+                      request.read_data,
+                      request.address_cycle,
+                      offset,
+                      keys,
+                      key_cycle,
+                      t,
+                      expected,
+                      count_before
+                      ));
+endtask
+
 // random traffic over every table with drops, punts, overruns, failures and aborts, then every
 // counter, occupancy and interrupt bit against the model
 task dmt_test::test_counters();
@@ -531,7 +626,7 @@ task dmt_test::test_counters();
   // before the first that must include the key and in that cycle are checked, and the first
   // read that includes the key is then searched for and printed.
   if (name == "counter_cycle") begin
-    localparam int FIRST_READ = 2;
+    localparam int FIRST_READ = COUNT_FIRST_READ;
     string names[3] = '{"LOOKUP_COUNT", "HIT_COUNT", "MISS_COUNT"};
     int checked = 0;
 
@@ -636,6 +731,71 @@ task dmt_test::test_counters();
       end
     $display("MEASURE counters table_counter_checks=%0d", checked);
     if (checked != 36) dmt_report::error($sformatf("%0d of 36 table counter reads checked", checked));
+  end
+
+  // DROP_COUNT and PUNT_COUNT around the results of keys that a drop or punt policy ends at each
+  // table in turn, fresh keys for every read. Pairs of keys two cycles apart are read 0 to 2
+  // cycles after the second result, and lone keys from one cycle before their result to one
+  // cycle after the first read that must count them. The first read that includes a lone key is
+  // then searched for and printed.
+  if (name == "counter_disposition") begin
+    string names[2] = '{"DROP_COUNT", "PUNT_COUNT"};
+    logic [1:0] dispositions[2] = '{DISP_DROP, DISP_PUNT};
+    int checked = 0;
+    int wanted = 2 * int'(TABLE_COUNT) * (COUNT_FIRST_READ + 6);
+    for (int t = 0; t < int'(TABLE_COUNT); t++)
+      for (int counter = 0; counter < 2; counter++) begin
+        int excluded = -int'(LATENCY) - 1;
+        int included = COUNT_FIRST_READ + 4;
+        int queued[$];
+        bit failed = 1'b0;
+
+        // a miss in table t drops or punts, every other miss goes to the next table
+        void'(send(make_control(OP_BUNDLE_OPEN)));
+        for (int u = 0; u < int'(TABLE_COUNT); u++)
+          void'(send(make_policy(u, u == t ? (counter == 0 ? 0 : 2) : 1, u == 5 ? 7 : u + 1,
+                                 action_ptr_t'(20'h20 + 2 * u + counter))));
+        void'(send(make_control(OP_BUNDLE_COMMIT)));
+        wait_commands();
+        quiesce();
+
+        // pairs
+        for (int offset = 0; offset <= COUNT_FIRST_READ && !failed; offset++) begin
+          int counted;
+          read_around_disposition(t, dispositions[counter], 2, offset, 1'b1, counted, failed);
+          if (!failed) checked++;
+        end
+
+        // lone keys
+        for (int offset = COUNT_FIRST_READ - 3; offset <= COUNT_FIRST_READ + 1; offset++)
+          queued.push_back(offset);
+        queued.push_back(COUNT_FIRST_READ + 3);
+        while (!failed && (queued.size() > 0 ||
+                           (included <= COUNT_FIRST_READ + 3 && included - excluded > 1))) begin
+          int offset;
+          int counted;
+          bit check = 1'b0;
+          if (queued.size() > 0) begin
+            offset = queued.pop_front();
+            check  = offset <= COUNT_FIRST_READ + 1;
+          end else offset = (excluded + included) / 2;
+          read_around_disposition(t, dispositions[counter], 1, offset, check, counted, failed);
+          if (failed) continue;
+          if (check) checked++;
+          if (counted == 1) begin
+            if (offset < included) included = offset;
+          end else if (offset > excluded) excluded = offset;
+        end
+        if (!failed && included <= COUNT_FIRST_READ + 3)
+          $display("MEASURE counters %s at table %0d first_read_including_at_result_plus=%0d",
+                   names[counter], t, included);
+        else if (!failed)
+          $display("MEASURE counters %s at table %0d not included by a read at the result plus %0d",
+                   names[counter], t, COUNT_FIRST_READ + 3);
+      end
+    $display("MEASURE counters disposition_counter_checks=%0d", checked);
+    if (checked != wanted)
+      dmt_report::error($sformatf("%0d of %0d drop and punt counter reads checked", checked, wanted));
   end
   $display(
       "MEASURE counters live_reads=%0d results=%0d drops=%0d punts=%0d overruns=%0d commits=%0d aborts=%0d fails=%0d",

@@ -1,5 +1,6 @@
 // the mutated line drives only router_emupd_req_ready, whose cone holds the
-// table index and the engines' ready, so the wide entry inputs are tied off.
+// table index, the engines' ready and the bank request registers with the
+// valids and walk headers that load them, so the entries are tied off.
 // The exact-match sub-unit never gives an index of EM_TABLES or more (see
 // M003_range.sv), so such an index is folded onto table 0 here.
 module m003_context
@@ -12,6 +13,7 @@ module m003_context
     input  logic [EM_TABLES-1:0][EM_BANKS-1:0]   em_upd_req_ready,
     input  logic [EM_TABLES-1:0][EM_BANKS-1:0]   em_upd_rsp_valid,
     input  logic                                 bundle_upd_walk_valid,
+    input  walk_header_t                         bundle_upd_walk_header,
     output logic [         EM_BANKS-1:0]         router_emupd_req_ready
 );
 
@@ -35,7 +37,7 @@ module m003_context
       .router_emupd_occupancy  (),
       .bundle_upd_walk_valid   (bundle_upd_walk_valid),
       .router_bundle_walk_ready(),
-      .bundle_upd_walk_write   ('0),
+      .bundle_upd_walk_write   (walk_write_from(bundle_upd_walk_header, '0)),
       .upd_em_req_valid        (),
       .em_upd_req_ready        (em_upd_req_ready),
       .upd_em_req              (),

@@ -18,6 +18,13 @@ gate-nomatch read_decode*
 gold-nomatch read_data*
 gate-nomatch read_data*
 
-[strategy sat]
-use sat
+# one partition for the whole unit, because sby pays a start-up per partition
+# and the unit splits into some 1,500
+[collect dmt_csr]
+join *
+
+# the sat strategy never fails its base case, so a register partition can pass
+# on the induction step alone. sby checks the base case from the initial state
+[strategy sby]
+use sby
 depth 5

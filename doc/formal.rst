@@ -356,14 +356,16 @@ folder. Its proof's fault task must then fail.
                                                       taken instead of the order asked for
    ============================== =================== ==================================================== ============================ ====
 
-With ``make -j3 formal-faults`` (``FORMAL_TIMEOUT=900``), run beside the
-``make formal`` run of the run time table, every planted fault of every
-proof was caught, each within 4 s to 758 s of wall time on the shared
-machine. The slowest were the exact-match faults (305 s to 758 s), whose
-fault task runs abc pdr. The fault of the generation timing proof that shortens the
-drain is named ``drain_cut_short``, because the protocol models use the name
-``drain_short`` for a variant of their own and their make variables would
-override it.
+With ``make -j4 formal-faults`` (``FORMAL_TIMEOUT=900``) on the present RTL,
+all 16 planted faults were caught, those of the table by the assertion and
+at the step given there. Each fault task took 3 s to 76 s of wall time and
+the whole run 117 s, on the shared machine at a load average of 3 to 7. The
+slowest were the exact-match faults (38 s to 76 s), whose fault task runs
+abc pdr. An earlier run beside ``make formal``, at a load average of 20 to
+50, took up to 758 s for one fault. The fault of the generation timing proof
+that shortens the drain is named ``drain_cut_short``, because the protocol
+models use the name ``drain_short`` for a variant of their own and their
+make variables would override it.
 
 Simulation twins
 ----------------

@@ -374,13 +374,13 @@ after the closing command and again 5,000 cycles later.
 
 The rows were run against the deliberate test bug ``interlock_release`` of
 ``dv/mutants/faults.tsv``, which hides the release from the command unit in
-a copy of the RTL, with ``make faults FAULTS=interlock_release
-FAULT_CHECKERS=off``, so that only the testbench could catch it.
+a copy of the RTL, with ``make faults FAULT_CHECKERS=off``, so that only the
+testbench could catch it. The table gives that run on the present RTL.
 
 =================================  ===============================================
 row                                result against the fault, bound checkers off
 =================================  ===============================================
-top_trie_release_race              fails in 5 of 6 rounds, after the OPEN
+top_trie_release_race              fails in 6 of 6 rounds, after the OPEN
 top_trie_release_race_operation    fails in 6 of 6 rounds, after the ABORT
 top_trie_release_race_failed       fails in 5 of 6 rounds, after the OPEN or the
                                    closing COMMIT
@@ -389,15 +389,19 @@ top_route_pressure_race            passes
 =================================  ===============================================
 
 In every failing round the first wrong read came in the cycle of the
-completion or in the next one, and gave fewer free nodes than settled, by
-reserve blocks not yet released. Without the interlock the OPEN and the
-ABORT completed one or two cycles earlier than with it, and the first route
-operation behind the OPEN in ``top_route_pressure_race`` still completed OK
-in every round, so it did not allocate during the release. The rows as they
-were before, with the bound checkers left out, passed against the fault.
-With the reads, the arrays of 9, 17 and 33 and no growth behind the OPEN,
-they caught it in one round of one row. The same rows pass on the design
-with the interlock (``make test``).
+completion or in the next one, and gave 128 to 248 fewer free nodes or
+results than settled, held in reserve blocks not yet released. Round 0 of
+each row runs alike with and without the interlock up to the COMMIT, and
+there the OPEN completed 5 or 6 cycles earlier without it.
+``top_route_pressure_race`` passed against the fault, with every completion
+status as the model predicts. With the bound checkers (``make faults``) the
+same rounds of every row fail, the update checker fires in the four release
+race rows as well, and ``top_route_pressure_race`` still passes. An earlier
+form of the rows, without the free count reads, passed against the fault
+with the bound checkers left out, and with the reads, the arrays of 9, 17
+and 33 and no growth behind the OPEN it caught the fault in one round of one
+row. The same rows pass on the design with the interlock (``make test``, and
+the unchanged copy of ``make faults``).
 
 Route table placement
 ---------------------

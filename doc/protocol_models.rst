@@ -385,7 +385,7 @@ checker bound to the harness, and the simulator runs that checker with random
 stimulus. Harnesses, checkers and ``.sby`` files are in ``dv/formal``.
 
 ``make formal`` runs every task of every ``.sby`` file except the fault
-tasks, each under ``FORMAL_TIMEOUT`` (300 s), and fails on any result other
+tasks, each under ``FORMAL_TIMEOUT`` (900 s), and fails on any result other
 than PASS (FAIL, ERROR, UNKNOWN or a time-out). ``make formal-faults`` plants
 each fault listed below in a copy of one RTL file and passes only when the
 fault task then fails. Output goes to ``FORMAL_BUILD`` (default

@@ -61,6 +61,8 @@ COVERAGE_TIMEOUT ?= 1200
 
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 600
+# limit of each eqy or sby run of the proofs of the rows in state equivalent
+EQUIV_TIMEOUT ?= 1800
 FAULTS_TABLE := dv/mutants/faults.tsv
 FAULTS ?=
 # FAULT_CHECKERS=off runs the faults without the bound checkers
@@ -92,7 +94,8 @@ help:
 	@echo "make test      the tests of $(TESTS_LIST) (TESTS='a b' runs some of them)"
 	@echo "make capacity  the route table's capacity fills of $(CAPACITY_LIST) (not in CI)"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
-	@echo "make mutants   the mutants of $(MUTANTS_TABLE) in state ci"
+	@echo "make mutants   the mutants of $(MUTANTS_TABLE) in state ci, and the equivalence proofs"
+	@echo "               of its rows in state equivalent"
 	@echo "make faults    the hand-placed faults of $(FAULTS_TABLE) (FAULTS='a b' plants some of them, not in CI)"
 	@echo "make ci        lint, test, elab, mutants, formal and coverage, as CI runs them"
 	@echo "make check-tools   the tools that make ci needs, with their versions"
@@ -149,7 +152,8 @@ mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
 	$(PYTHON) dv/mutants/run.py --table $(MUTANTS_TABLE) --state ci \
 	  --sim '$(SIM_CMD)' --sim-alone '$(SIM_ALONE_CMD)' --random-state '$(SIM_RANDOM_STATE)' \
-	  --build $(BUILD_DIR)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	  --build $(BUILD_DIR)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --equiv-timeout $(EQUIV_TIMEOUT)
 
 faults:
 	@mkdir -p $(BUILD_DIR)/faults
@@ -160,7 +164,7 @@ faults:
 
 check-tools:
 	@missing=0; \
-	for tool in $(PYTHON) shuf verilator verilator_coverage slang sby yosys yices-smt2 $(FLOW_CI_TOOLS); do \
+	for tool in $(PYTHON) shuf verilator verilator_coverage slang sby eqy yosys yices-smt2 $(FLOW_CI_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not on PATH" >&2; missing=1; }; \
 	done; \
 	if [ $$missing -ne 0 ]; then echo "check-tools: see tools/README.rst for the tools of each step" >&2; exit 1; fi

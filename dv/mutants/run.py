@@ -14,6 +14,17 @@ is "open: REASON" is a survivor that is neither killed nor proved equivalent.
 It is not run and is printed with its reason in every run, like a known
 failure of the test list, and it fails the run unless the known issues of
 README.rst name it.
+
+A row whose state is "equivalent: REASON" is not simulated.  Its equivalence
+proof runs instead, through prove() of equiv/prove.py (eqy on one job with
+dv/mutants/equiv/ID.eqy, then sby on each ID_*.sby), with --equiv-timeout as
+the limit of each tool run.  The proofs share the pool of --jobs workers with
+the mutants and are queued ahead of them, because a proof takes far longer
+than a test.  A proof that does not end PASS for every tool fails the run, and
+so does a row in that state whose line is gone, which has no ID.eqy or whose
+state names a proof file that is missing.  Rows named with --ids run whatever
+their state, those in state equivalent by their proof and the others by their
+test.
 """
 
 import argparse
@@ -32,6 +43,9 @@ LIMIT_FACTOR = 5
 MIN_LIMIT = 60
 HERE = os.path.dirname(os.path.abspath(__file__))
 RUNNER = os.path.join(os.path.dirname(HERE), "run_tests.py")
+sys.path.insert(0, os.path.join(HERE, "equiv"))
+
+import prove  # noqa: E402
 
 
 def table_rows(path, columns):
@@ -153,6 +167,31 @@ def run_mutant(row, args, root, timeout):
     return verdict, " ".join(part for part in (where, detail, f"log: {log}" if log else "") if part)
 
 
+def prove_row(row, args, root):
+    try:
+        results = prove.prove(row["id"], root, os.path.join(args.build, "equiv"),
+                              args.equiv_timeout, 1, os.path.join(root, args.table))
+    except OSError as error:
+        results = [("ERROR", str(error))]
+    verdict = "proved" if all(status == "PASS" for status, _ in results) else "not proved"
+    return verdict, "; ".join(f"{status} {detail}" for status, detail in results)
+
+
+def claimed_equivalent(row):
+    return row["state"].startswith("equivalent")
+
+
+def line_gone(row, root):
+    """Why the row cannot be planted in the tree as it is, or None."""
+    path = os.path.join(root, row["file"])
+    if not row["file"].startswith("rtl/") or not os.path.isfile(path):
+        return f"{row['file']} is not a file of rtl/"
+    with open(path, encoding="utf-8") as handle:
+        if locate(handle.read().split("\n"), row) is None:
+            return f"{row['file']}:{row['line']} no longer holds its old text"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -165,11 +204,11 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=600.0)
+    parser.add_argument("--equiv-timeout", type=float, default=1800.0,
+                        help="limit of each eqy or sby run of a proof, in seconds")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
-    if not args.sim:
-        sys.exit("mutants: no simulator command (--sim or SIM_CMD)")
     try:
         rows = read_table(os.path.join(root, args.table))
     except (OSError, ValueError) as error:
@@ -196,8 +235,13 @@ def main():
 
     if args.ids:
         selected = [row for row in rows if row["id"] in args.ids]
+        for identity in sorted(set(args.ids) - {row["id"] for row in rows}):
+            print(f"ERROR      {identity} is not a row of {args.table}")
+            problems += 1
     else:
-        selected = [row for row in rows if row["state"] == args.state]
+        selected = [row for row in rows
+                    if row["state"] == args.state or claimed_equivalent(row)]
+    claimed = [row for row in selected if claimed_equivalent(row)]
     ready = []
     gone = 0
     try:
@@ -205,67 +249,77 @@ def main():
     except OSError as error:
         sys.exit(f"mutants: {error}")
     for row in selected:
-        path = os.path.join(root, row["file"])
+        if claimed_equivalent(row):
+            continue
+        reason = line_gone(row, root)
         if not row["test"]:
             print(f"ERROR      {row['id']} has no test")
             problems += 1
         elif row["test"] not in known_tests:
             print(f"ERROR      {row['id']} names test {row['test']}, which is not in dv/tests.list")
             problems += 1
-        elif not row["file"].startswith("rtl/") or not os.path.isfile(path):
-            print(f"LINE GONE  {row['id']} {row['file']} is not a file of rtl/")
-            problems += 1
-            gone += 1
         elif row["old text"] == row["new text"]:
             print(f"ERROR      {row['id']} changes nothing")
             problems += 1
+        elif reason:
+            print(f"LINE GONE  {row['id']} {reason}")
+            problems += 1
+            gone += 1
         else:
-            with open(path, encoding="utf-8") as handle:
-                if locate(handle.read().split("\n"), row) is None:
-                    print(f"LINE GONE  {row['id']} {row['file']}:{row['line']} no longer holds its old text")
-                    problems += 1
-                    gone += 1
-                    continue
             ready.append(row)
+
+    counts = {"line gone": gone}
+    provable = []
+    for row in claimed:
+        reason = "changes nothing" if row["old text"] == row["new text"] else line_gone(row, root)
+        if reason:
+            print(f"NOT PROVED {row['id']} {reason}")
+            counts["not proved"] = counts.get("not proved", 0) + 1
+            problems += 1
+        else:
+            provable.append(row)
 
     if not selected:
         print(f"mutants: no rows in state {args.state}" if not args.ids else "mutants: no such rows")
-        print(f"mutants: 0 run, 0 killed, {len(waived)} waived, {len(still_open)} open")
-        return 1 if problems or args.ids else 0
+    if ready and not args.sim:
+        sys.exit("mutants: no simulator command (--sim or SIM_CMD)")
 
     tests = sorted({row["test"] for row in ready})
-    baseline_dir = os.path.join(os.path.abspath(args.build), "baseline")
-    copy_tree(root, os.path.join(baseline_dir, "src"), args.build)
-    # each test compiles on its own, as its mutants will, because its time sets their limit
-    baseline = run_tests(os.path.join(baseline_dir, "src"), os.path.join(baseline_dir, "run"),
-                         tests, args, args.jobs, args.timeout, apart=True) if tests else {}
     limits = {}
-    for test in tests:
-        status, detail, log, seconds = baseline.get(test, ("missing", "not in dv/tests.list", "", 0))
-        if status == "pass":
-            limits[test] = min(args.timeout, max(MIN_LIMIT, LIMIT_FACTOR * seconds))
-        else:
-            print(f"ERROR      test {test} does not pass on the unchanged tree: {status} {detail} {log}")
-            problems += 1
+    if tests:
+        baseline_dir = os.path.join(os.path.abspath(args.build), "baseline")
+        copy_tree(root, os.path.join(baseline_dir, "src"), args.build)
+        # each test compiles on its own, as its mutants will, because its time sets their limit
+        baseline = run_tests(os.path.join(baseline_dir, "src"), os.path.join(baseline_dir, "run"),
+                             tests, args, args.jobs, args.timeout, apart=True)
+        for test in tests:
+            status, detail, log, seconds = baseline.get(test, ("missing", "not in dv/tests.list", "", 0))
+            if status == "pass":
+                limits[test] = min(args.timeout, max(MIN_LIMIT, LIMIT_FACTOR * seconds))
+            else:
+                print(f"ERROR      test {test} does not pass on the unchanged tree: {status} {detail} {log}")
+                problems += 1
 
-    counts = {"line gone": gone}
     runnable = [row for row in ready if row["test"] in limits]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_mutant, row, args, root, limits[row["test"]]): row
-                   for row in runnable}
+        futures = {pool.submit(prove_row, row, args, root): row for row in provable}
+        futures.update({pool.submit(run_mutant, row, args, root, limits[row["test"]]): row
+                        for row in runnable})
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict, detail = future.result()
             counts[verdict] = counts.get(verdict, 0) + 1
-            if verdict != "killed":
+            if verdict not in ("killed", "proved"):
                 problems += 1
             print(f"{verdict.upper():<10} {row['id']} {row['class']:<8} {row['operator']:<16} "
-                  f"{row['file']}:{row['line']} by {row['test']}  {detail}", flush=True)
+                  f"{row['file']}:{row['line']}{'' if claimed_equivalent(row) else ' by ' + row['test']}  "
+                  f"{detail}", flush=True)
 
     summary = ", ".join(f"{counts.get(name, 0)} {name}" for name in
-                        ("killed", "survived", "no build", "timeout", "no result", "line gone"))
+                        ("killed", "survived", "no build", "timeout", "no result", "line gone",
+                         "proved", "not proved"))
     print(f"mutants: {len(runnable)} run, {summary}, {len(waived)} waived, {len(still_open)} open")
-    return 1 if problems else 0
+    return 1 if problems or (args.ids and not selected) else 0
 
 
 if __name__ == "__main__":

@@ -54,6 +54,14 @@ join u_update.found_entry_q
 join upd_acl_mask_value
 join u_update.command_q
 join u_update.g_hash.*
+# the wide entry buses as one partition each, as sby pays a start-up for each
+join u_update.table_rsp_entries
+join upd_acl_req_entry
+join u_update.u_router.walk_buffer_next
+join u_update.u_router.walk_entry
+join upd_acl_stash_entry
+join acl_upd_log_record
+join u_update.u_router.aclupd_router_req_entry
 
 [partition m023_context]
 amend fetch_way
@@ -77,10 +85,12 @@ amend u_update.u_slot_check.free_class_q
 amend u_update.u_slot_check.aclupd_check_capture
 amend u_update.u_slot_check.aclupd_check_clear
 
-[strategy sat]
-use sat
-depth 1
-timeout 30
+# the sat strategy never fails its base case, so a register partition can pass
+# on the induction step alone. sby checks the base case from the initial state
+[strategy sby]
+use sby
+depth 2
+timeout 60
 
 [strategy pdr]
 use sby

@@ -635,6 +635,68 @@ bin                                     reached by
 ``cuckoo_path.overflow_full``           top_cuckoo_path
 ======================================  ==================================================
 
+Drawn mutants
+-------------
+
+``dv/mutants/mutants.tsv`` holds one-line faults on RTL lines drawn by
+``dv/mutants/draw.py`` with shuf: 30 lines across the units (seed 20261220)
+and six from the route table's units (seed 20261221). They are deliberate
+test bugs. Each row gives the file, the old and new text, the test that must
+catch the fault, and a state. ``make mutants`` plants every row in state ci
+in a copy of the tree and runs its test there, after the test has passed on an
+unchanged copy. A fault is killed only when the test fails by its own report.
+A row follows its text when the line moves, and a row whose text is gone, a
+survivor, a build error or a time-out fails the run.
+
+A row in state equivalent has a proof in ``dv/mutants/equiv``: an eqy run
+that compares the unchanged and the mutated RTL, and, where the proof holds
+only in the context that the block gives the module, SymbiYosys checks of
+that context on the unchanged RTL. ``make mutants`` reruns each of these
+proofs and fails unless every run ends PASS. The partitions are proved by
+eqy's sby strategy (smtbmc, and ABC pdr where a partition needs it). eqy's
+sat strategy is not used, because its base case never fails: a register
+whose reset value differed between the two designs passed it in a trial,
+where the sby strategy failed. Each proof was also run against a fault that
+is not equivalent and failed there.
+
+The rows that no test kills are these.
+
+====  ==================================  ===========  ==================================================
+row   fault                               state        reason or proof
+====  ==================================  ===========  ==================================================
+M003  ready of the exact-match sub-unit   equivalent   ``M003.eqy`` proves the router equal for every
+      for a table index past the last                  index below three, and ``M003_index.sby`` and
+      table                                            ``M003_decode.sby`` prove that the sub-unit holds
+                                                       such an index whenever it is out of idle, which
+                                                       is when it reads the ready
+M019  last eligible slot of the walk      waived       the specification moves a random movable entry,
+      after the random start instead of                so no check written from it can tell the two
+      the first                                        choices apart
+M023  way of a memory with no free way    equivalent   ``M023.eqy`` at 2 memories, 2 masks, 4 stash
+      in the ACL update unit                           slots and 64-bit keys, with ``M023_lanes.sby``
+                                                       and ``M023_write.sby``, as given below
+M029  last eligible way of the walk       waived       as M019
+      bucket instead of the first
+M030  stash count of the table slots      equivalent   ``M030.eqy`` proves the register decode and read
+      past the last table                              multiplexer from the address
+====  ==================================  ===========  ==================================================
+
+M023 changes the way that the slot check gives for a memory without a free
+way. That way is used only when no memory has a free way, so the rule goes to
+the stash and the way stays in the update unit until the next command, whose
+bucket reads carry it as their way enable. The ACL router loads the update
+unit's way enable only with the update unit's memory writes, because a walk
+write loads no memory register of a table while the update unit selects one
+of its memories. The memories use the way enable only on writes
+(``M023_lanes.sby`` and ``M023_write.sby``), so the eqy run compares the
+enable masked by the write bit, with the walk and memory inputs free. A copy
+whose slot check took the last free way instead of the first, and a copy of
+the router without the walk guard, both failed that partition. The mutated
+default is a way index and depends on the number of ways alone, which keeps
+its full value, as do the bucket width and the stash slot bits that give a
+walk write's way. At full size eqy had not finished splitting the design
+into partitions after 3,000 s.
+
 Hand-placed faults
 ------------------
 

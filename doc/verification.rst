@@ -645,8 +645,9 @@ test bugs. Each row gives the file, the old and new text, the test that must
 catch the fault, and a state. ``make mutants`` plants every row in state ci
 in a copy of the tree and runs its test there, after the test has passed on an
 unchanged copy. A fault is killed only when the test fails by its own report.
-A row follows its text when the line moves, and a row whose text is gone, a
-survivor, a build error or a time-out fails the run.
+A row follows its text when the line moves and the text is unique in the
+file. A row whose text is not found, a survivor, a build error or a time-out
+fails the run, and so does a row in a state that the table does not define.
 
 A row in state equivalent has a proof in ``dv/mutants/equiv``: an eqy run
 that compares the unchanged and the mutated RTL, and, where the proof holds
@@ -695,7 +696,7 @@ the router without the walk guard, both failed that partition. The mutated
 default is a way index and depends on the number of ways alone, which keeps
 its full value, as do the bucket width and the stash slot bits that give a
 walk write's way. At full size eqy had not finished splitting the design
-into partitions after 3,000 s.
+into partitions after 3,000 s on three jobs.
 
 Hand-placed faults
 ------------------

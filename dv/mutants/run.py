@@ -13,7 +13,8 @@ survivor and a row whose line is gone all fail the run.  A row whose state is
 is "open: REASON" is a survivor that is neither killed nor proved equivalent.
 It is not run and is printed with its reason in every run, like a known
 failure of the test list, and it fails the run unless the known issues of
-README.rst name it.
+README.rst name it.  A row in any other state, and a table with no row to
+run, fail the run too.
 
 A row whose state is "equivalent: REASON" is not simulated.  Its equivalence
 proof runs instead, through prove() of equiv/prove.py (eqy on one job with
@@ -38,6 +39,7 @@ import sys
 
 COLUMNS = ["id", "file", "line", "class", "operator", "old text", "new text", "test", "state"]
 MAX_WAIVED = 2
+STATE_PREFIXES = ("waived:", "open:", "equivalent:")
 # a mutant's wall-clock limit, from the time of its test on the unchanged tree
 LIMIT_FACTOR = 5
 MIN_LIMIT = 60
@@ -215,6 +217,12 @@ def main():
         sys.exit(f"mutants: {error}")
 
     problems = 0
+    # a row that no state below takes would be neither run nor reported
+    for row in rows:
+        if row["state"] not in (args.state, "ci") and not row["state"].startswith(STATE_PREFIXES):
+            print(f"ERROR      {row['id']} is in state {row['state'].split(':')[0]!r}, which the table does not define")
+            problems += 1
+
     waived = [row for row in rows if row["state"].startswith("waived")]
     for row in waived:
         if not row["state"].partition(":")[2].strip():
@@ -241,6 +249,8 @@ def main():
     else:
         selected = [row for row in rows
                     if row["state"] == args.state or claimed_equivalent(row)]
+        if not selected:
+            problems += 1
     claimed = [row for row in selected if claimed_equivalent(row)]
     ready = []
     gone = 0

@@ -18,7 +18,8 @@
 # bucket width. Memories, masks and stash slots are lanes of the same logic, and
 # the key is data that the way index never reaches. The stash keeps 4 slots
 # because the router takes the way of a walk write from the low bits of its
-# slot. At full size the partition step of eqy did not end within 1,800 s.
+# slot. At full size the partition step of eqy had not ended after 3,000 s on
+# three jobs.
 [gold]
 !python3 dv/mutants/equiv/shrink.py gold_package ACL_MASKS=2 ACL_MASK_INDEX_W=1 ACL_MEMORIES=2 ACL_MEMORY_INDEX_W=1 ACL_STASH=4 ACL_KEY_W=64
 read_slang gold_package/dmt_pkg.sv rtl/dmt_hash.sv rtl/dmt_em_match.sv rtl/dmt_acl_slot_check.sv rtl/dmt_acl_router.sv rtl/dmt_acl_update.sv dv/mutants/equiv/M023_context.sv --top m023_context

@@ -18,8 +18,8 @@ gate-nomatch read_decode*
 gold-nomatch read_data*
 gate-nomatch read_data*
 
-# one partition for the whole unit, because sby pays a start-up per partition
-# and the unit splits into some 1,500
+# the bits of each net in one partition, because sby pays a start-up per
+# partition and the unit splits into some 1,500 bit partitions otherwise
 [collect dmt_csr]
 join *
 

@@ -442,6 +442,15 @@ localparam int LIVE_COUNTS = 17;
 // a counter of keys or results includes one from this many cycles after it is seen at its port
 localparam int COUNT_FIRST_READ = 2;
 
+// counters whose read boundary is probed with keys chosen from the model
+typedef enum int {
+  PROBE_LOOKUP,
+  PROBE_HIT,
+  PROBE_MISS,
+  PROBE_DROP,
+  PROBE_PUNT
+} counter_probe_e;
+
 // a register access
 class dmt_axil_request;
   bit write;

@@ -652,8 +652,13 @@ class dmt_test;
   extern task test_acl_mix();
   extern task check_live_counter(logic [15:0] address, longint not_before, output bit checked,
                                  output longint accepted);
-  extern task read_around_disposition(int t, logic [1:0] disposition, int keys, int offset,
-                                      bit check, output int counted, output bit failed);
+  extern function logic [15:0] probe_register(counter_probe_e probe, int t);
+  extern function bit probe_counts_key(counter_probe_e probe, int t, dmt_result predicted);
+  extern function int unsigned probe_model_count(counter_probe_e probe, int t);
+  extern task read_probe_after_keys(counter_probe_e probe, int t, string label, int keys,
+                                    int offset, bit check, output int counted, output bit failed);
+  extern task search_first_read(counter_probe_e probe, int t, string label, int first_checked,
+                                int last_checked, int limit, inout int checked);
   extern task test_counters();
   extern task test_acl_capacity();
   extern task test_acl_layout();

@@ -341,8 +341,9 @@ task dmt_test::check_live_counter(logic [15:0] address, longint not_before, outp
   data = request.read_data;
   in_flight = request.snapshot[LIVE_KEYS] - request.snapshot[LIVE_RESULTS];
 
-  // A key or result of cycle r - 2 or earlier is counted by a read taken in cycle r, and one of
-  // cycle r - 1 or r is not.
+  // A read taken in cycle r counts a key or result of cycle r - COUNT_FIRST_READ or earlier and
+  // none later. snapshot_older comes from the history of live counts that the env shifts every
+  // cycle, and its depth does not follow that constant, so the two must be changed together.
   case (offset)
     'h020:   index = LIVE_OVERRUNS;
     'h030:   index = LIVE_RESULTS;
@@ -380,12 +381,42 @@ task dmt_test::check_live_counter(logic [15:0] address, longint not_before, outp
                       ));
 endtask
 
-// Keys two cycles apart that the model ends with the disposition at table t, then one read of
-// that disposition's counter at the offset from the last key's result. With check set, the read
-// must count exactly the keys whose result is COUNT_FIRST_READ or more cycles before it.
-task dmt_test::read_around_disposition(int t, logic [1:0] disposition, int keys, int offset,
-                                       bit check, output int counted, output bit failed);
-  string counter_name = disposition == DISP_DROP ? "DROP_COUNT" : "PUNT_COUNT";
+// the register of a probed counter, the keys it counts at table t, and the model's count
+function logic [15:0] dmt_test::probe_register(counter_probe_e probe, int t);
+  case (probe)
+    PROBE_LOOKUP: return 16'('h100 + 16 * t);
+    PROBE_HIT:    return 16'('h104 + 16 * t);
+    PROBE_MISS:   return 16'('h108 + 16 * t);
+    PROBE_DROP:   return 16'h034;
+    default:      return 16'h038;
+  endcase
+endfunction
+
+function bit dmt_test::probe_counts_key(counter_probe_e probe, int t, dmt_result predicted);
+  case (probe)
+    PROBE_LOOKUP: return predicted.executed[t];
+    PROBE_HIT:    return predicted.executed[t] && predicted.hit[t];
+    PROBE_MISS:   return predicted.executed[t] && !predicted.hit[t];
+    PROBE_DROP:   return predicted.disposition == DISP_DROP && int'(predicted.deciding_table) == t;
+    default:      return predicted.disposition == DISP_PUNT && int'(predicted.deciding_table) == t;
+  endcase
+endfunction
+
+function int unsigned dmt_test::probe_model_count(counter_probe_e probe, int t);
+  case (probe)
+    PROBE_LOOKUP: return model.lookup_count[t];
+    PROBE_HIT:    return model.hit_count[t];
+    PROBE_MISS:   return model.miss_count[t];
+    PROBE_DROP:   return model.drop_count;
+    default:      return model.punt_count;
+  endcase
+endfunction
+
+// Keys two cycles apart that the probed counter counts at table t, then one read of the counter
+// at the offset from the last key's result. With check set, the read must count exactly the keys
+// whose result is COUNT_FIRST_READ or more cycles before it.
+task dmt_test::read_probe_after_keys(counter_probe_e probe, int t, string label, int keys,
+                                     int offset, bit check, output int counted, output bit failed);
   dmt_axil_request request = new();
   hv_t keys_found[$];
   longint key_cycle;
@@ -401,19 +432,18 @@ task dmt_test::read_around_disposition(int t, logic [1:0] disposition, int keys,
     bit found = 1'b0;
     for (int tries = 0; tries < 20000 && !found; tries++) begin
       hv_t hv = parser.make_hv();
-      dmt_result predicted = model.predict(hv, '0, model.epoch);
-      found = predicted.disposition == disposition && int'(predicted.deciding_table) == t;
+      found = probe_counts_key(probe, t, model.predict(hv, '0, model.epoch));
       if (found) keys_found.push_back(hv);
     end
     if (!found) begin
-      dmt_report::error($sformatf("no key found that ends in %s at table %0d", counter_name, t));
+      dmt_report::error($sformatf("no key found for %s", label));
       failed = 1'b1;
       return;
     end
   end
 
   // expected count from the model
-  count_before = disposition == DISP_DROP ? model.drop_count : model.punt_count;
+  count_before = probe_model_count(probe, t);
   key_cycle = env.cycle + 8;
   if (key_cycle < last_scheduled + 3) key_cycle = last_scheduled + 3;
   foreach (keys_found[i]) parser.schedule[key_cycle+2*i] = keys_found[i];
@@ -424,19 +454,19 @@ task dmt_test::read_around_disposition(int t, logic [1:0] disposition, int keys,
     if (key_cycle + 2 * i + longint'(LATENCY) + longint'(COUNT_FIRST_READ) <= read_cycle)
       expected++;
 
-  request.address = disposition == DISP_DROP ? 16'h034 : 16'h038;
+  request.address = probe_register(probe, t);
   request.not_before = read_cycle;
   host.reads.push_back(request);
   limit = read_cycle + 2000;
   while (!request.done && !request.lost && env.cycle < limit) @(posedge vif.clk);
   quiesce();
 
-  count_after = disposition == DISP_DROP ? model.drop_count : model.punt_count;
+  count_after = probe_model_count(probe, t);
   if (count_after != count_before + keys)
     dmt_report::error($sformatf(
-                      "the model counted %0d in %s for the keys from cycle %0d, %0d intended",
+                      "the model counted %0d in %s for the key(s) from cycle %0d, %0d intended",
                       count_after - count_before,
-                      counter_name,
+                      label,
                       key_cycle,
                       keys
                       ));
@@ -444,11 +474,10 @@ task dmt_test::read_around_disposition(int t, logic [1:0] disposition, int keys,
       $isunknown(request.read_data) || request.read_data < count_before ||
       request.read_data > count_before + keys) begin
     dmt_report::error($sformatf(
-                      "read of %s for %0d key(s) from cycle %0d ending at table %0d: done %0b, taken at cycle %0d for %0d, response %0d, data %0d, %0d before the keys",
-                      counter_name,
+                      "read of %s for %0d key(s) from cycle %0d: done %0b, taken at cycle %0d for %0d, response %0d, data %0d, %0d before the keys",
+                      label,
                       keys,
                       key_cycle,
-                      t,
                       request.done,
                       request.address_cycle,
                       read_cycle,
@@ -462,17 +491,49 @@ task dmt_test::read_around_disposition(int t, logic [1:0] disposition, int keys,
   counted = int'(request.read_data - count_before);
   if (check && request.read_data != expected)
     dmt_report::error($sformatf(
-                      "%s read %0d in cycle %0d, %0d cycle(s) from the result of the last of %0d key(s) two cycles apart from cycle %0d ending at table %0d, expected %0d (%0d before the keys)",
-                      counter_name,
+                      "%s read %0d in cycle %0d, %0d cycle(s) from the result of the last of %0d key(s) two cycles apart from cycle %0d, expected %0d (%0d before the keys)",
+                      label,
                       request.read_data,
                       request.address_cycle,
                       offset,
                       keys,
                       key_cycle,
-                      t,
                       expected,
                       count_before
                       ));
+endtask
+
+// Lone keys read first_checked to last_checked cycles after their result, each read checked,
+// and one read limit cycles after it. The first read that includes a lone key is then found by
+// bisection and printed.
+task dmt_test::search_first_read(counter_probe_e probe, int t, string label, int first_checked,
+                                 int last_checked, int limit, inout int checked);
+  int excluded = -int'(LATENCY) - 1;
+  int included = limit + 1;
+  int queued[$];
+  bit failed = 1'b0;
+  for (int offset = first_checked; offset <= last_checked; offset++) queued.push_back(offset);
+  queued.push_back(limit);
+
+  while (!failed && (queued.size() > 0 || (included <= limit && included - excluded > 1))) begin
+    int offset;
+    int counted;
+    bit check = 1'b0;
+    if (queued.size() > 0) begin
+      offset = queued.pop_front();
+      check  = offset <= last_checked;
+    end else offset = (excluded + included) / 2;
+    read_probe_after_keys(probe, t, label, 1, offset, check, counted, failed);
+    if (failed) continue;
+    if (check) checked++;
+    if (counted == 1) begin
+      if (offset < included) included = offset;
+    end else if (offset > excluded) excluded = offset;
+  end
+  if (!failed && included <= limit)
+    $display("MEASURE counters %s first_read_including_at_result_plus=%0d", label, included);
+  else if (!failed)
+    $display("MEASURE counters %s not included by a read at the result plus %0d", label, limit);
 endtask
 
 // random traffic over every table with drops, punts, overruns, failures and aborts, then every
@@ -626,8 +687,8 @@ task dmt_test::test_counters();
   // before the first that must include the key and in that cycle are checked, and the first
   // read that includes the key is then searched for and printed.
   if (name == "counter_cycle") begin
-    localparam int FIRST_READ = COUNT_FIRST_READ;
     string names[3] = '{"LOOKUP_COUNT", "HIT_COUNT", "MISS_COUNT"};
+    counter_probe_e probes[3] = '{PROBE_LOOKUP, PROBE_HIT, PROBE_MISS};
     int checked = 0;
 
     // every miss policy goto the next table, so that a key reaches a table by missing before it
@@ -638,116 +699,26 @@ task dmt_test::test_counters();
     wait_commands();
     quiesce();
     for (int t = 0; t < int'(TABLE_COUNT); t++)
-      for (int counter = 0; counter < 3; counter++) begin
-        int excluded = -int'(LATENCY) - 1;
-        int included = FIRST_READ + 3;
-        int queued[$] = '{FIRST_READ - 1, FIRST_READ, FIRST_READ + 2};
-        bit failed = 1'b0;
-        while (!failed && (queued.size() > 0 || (included <= FIRST_READ + 2 && included - excluded > 1))) begin
-          dmt_axil_request request = new();
-          dmt_result predicted;
-          hv_t hv;
-          bit found = 1'b0;
-          int offset = queued.size() > 0 ? queued.pop_front() : (excluded + included) / 2;
-          bit check = offset inside {FIRST_READ - 1, FIRST_READ};
-          longint key_cycle;
-          longint limit;
-          int unsigned count_before;
-          int unsigned count_after;
-          for (int tries = 0; tries < 20000 && !found; tries++) begin
-            hv = parser.make_hv();
-            predicted = model.predict(hv, '0, model.epoch);
-            found = predicted.executed[t] && (counter == 0 || predicted.hit[t] == (counter == 1));
-          end
-          if (!found) begin
-            dmt_report::error($sformatf("no key found for %s(%0d)", names[counter], t));
-            failed = 1'b1;
-            continue;
-          end
-          count_before = counter == 0 ? model.lookup_count[t] :
-              (counter == 1 ? model.hit_count[t] : model.miss_count[t]);
-          key_cycle = env.cycle + 8;
-          if (key_cycle < last_scheduled + 3) key_cycle = last_scheduled + 3;
-          parser.schedule[key_cycle] = hv;
-          last_scheduled = key_cycle;
-          request.address = 16'('h100 + 16 * t + 4 * counter);
-          request.not_before = key_cycle + longint'(LATENCY) + longint'(offset);
-          host.reads.push_back(request);
-          limit = request.not_before + 2000;
-          while (!request.done && !request.lost && env.cycle < limit) @(posedge vif.clk);
-          quiesce();
-          count_after = counter == 0 ? model.lookup_count[t] :
-              (counter == 1 ? model.hit_count[t] : model.miss_count[t]);
-          if (count_after != count_before + 1)
-            dmt_report::error($sformatf(
-                              "the model counted %0d for the key of cycle %0d in %s(%0d), 1 intended",
-                              count_after - count_before,
-                              key_cycle,
-                              names[counter],
-                              t
-                              ));
-          if (!request.done || request.address_cycle != request.not_before ||
-              request.response !== 2'b00 ||
-              (request.read_data !== count_before && request.read_data !== count_before + 1)) begin
-            dmt_report::error($sformatf(
-                              "read of %s(%0d) for the key of cycle %0d: done %0b, taken at cycle %0d for %0d, response %0d, data %0d, %0d before the key",
-                              names[counter],
-                              t,
-                              key_cycle,
-                              request.done,
-                              request.address_cycle,
-                              request.not_before,
-                              request.response,
-                              request.read_data,
-                              count_before
-                              ));
-            failed = 1'b1;
-            continue;
-          end
-          if (request.read_data == count_before + 1) begin
-            if (offset < included) included = offset;
-          end else if (offset > excluded) excluded = offset;
-          if (check) begin
-            checked++;
-            if ((request.read_data == count_before + 1) != (offset >= FIRST_READ))
-              dmt_report::error($sformatf(
-                                "%s(%0d) read %0d in cycle %0d, %0d cycle(s) from the result of the key of cycle %0d, expected %0d",
-                                names[counter],
-                                t,
-                                request.read_data,
-                                request.address_cycle,
-                                offset,
-                                key_cycle,
-                                offset >= FIRST_READ ? count_before + 1 : count_before
-                                ));
-          end
-        end
-        if (!failed && included <= FIRST_READ + 2)
-          $display("MEASURE counters %s(%0d) first_read_including_at_result_plus=%0d", names[counter],
-                   t, included);
-        else if (!failed)
-          $display("MEASURE counters %s(%0d) not included by a read at the result plus %0d",
-                   names[counter], t, FIRST_READ + 2);
-      end
+      for (int counter = 0; counter < 3; counter++)
+        search_first_read(probes[counter], t, $sformatf("%s(%0d)", names[counter], t),
+                          COUNT_FIRST_READ - 1, COUNT_FIRST_READ, COUNT_FIRST_READ + 2, checked);
     $display("MEASURE counters table_counter_checks=%0d", checked);
     if (checked != 36) dmt_report::error($sformatf("%0d of 36 table counter reads checked", checked));
   end
 
   // DROP_COUNT and PUNT_COUNT around the results of keys that a drop or punt policy ends at each
-  // table in turn, fresh keys for every read. Pairs of keys two cycles apart are read 0 to 2
-  // cycles after the second result, and lone keys from one cycle before their result to one
-  // cycle after the first read that must count them. The first read that includes a lone key is
-  // then searched for and printed.
+  // table in turn, fresh keys for every read. Pairs of keys two cycles apart are read 0 to
+  // COUNT_FIRST_READ cycles after the second result, and lone keys from one cycle before their
+  // result to one cycle after the first read that must count them. The first read that includes
+  // a lone key is then searched for and printed.
   if (name == "counter_disposition") begin
     string names[2] = '{"DROP_COUNT", "PUNT_COUNT"};
-    logic [1:0] dispositions[2] = '{DISP_DROP, DISP_PUNT};
+    counter_probe_e probes[2] = '{PROBE_DROP, PROBE_PUNT};
     int checked = 0;
     int wanted = 2 * int'(TABLE_COUNT) * (COUNT_FIRST_READ + 6);
     for (int t = 0; t < int'(TABLE_COUNT); t++)
       for (int counter = 0; counter < 2; counter++) begin
-        int excluded = -int'(LATENCY) - 1;
-        int included = COUNT_FIRST_READ + 4;
-        int queued[$];
+        string label = $sformatf("%s at table %0d", names[counter], t);
         bit failed = 1'b0;
 
         // a miss in table t drops or punts, every other miss goes to the next table
@@ -762,36 +733,14 @@ task dmt_test::test_counters();
         // pairs
         for (int offset = 0; offset <= COUNT_FIRST_READ && !failed; offset++) begin
           int counted;
-          read_around_disposition(t, dispositions[counter], 2, offset, 1'b1, counted, failed);
+          read_probe_after_keys(probes[counter], t, label, 2, offset, 1'b1, counted, failed);
           if (!failed) checked++;
         end
 
         // lone keys
-        for (int offset = COUNT_FIRST_READ - 3; offset <= COUNT_FIRST_READ + 1; offset++)
-          queued.push_back(offset);
-        queued.push_back(COUNT_FIRST_READ + 3);
-        while (!failed && (queued.size() > 0 ||
-                           (included <= COUNT_FIRST_READ + 3 && included - excluded > 1))) begin
-          int offset;
-          int counted;
-          bit check = 1'b0;
-          if (queued.size() > 0) begin
-            offset = queued.pop_front();
-            check  = offset <= COUNT_FIRST_READ + 1;
-          end else offset = (excluded + included) / 2;
-          read_around_disposition(t, dispositions[counter], 1, offset, check, counted, failed);
-          if (failed) continue;
-          if (check) checked++;
-          if (counted == 1) begin
-            if (offset < included) included = offset;
-          end else if (offset > excluded) excluded = offset;
-        end
-        if (!failed && included <= COUNT_FIRST_READ + 3)
-          $display("MEASURE counters %s at table %0d first_read_including_at_result_plus=%0d",
-                   names[counter], t, included);
-        else if (!failed)
-          $display("MEASURE counters %s at table %0d not included by a read at the result plus %0d",
-                   names[counter], t, COUNT_FIRST_READ + 3);
+        if (!failed)
+          search_first_read(probes[counter], t, label, COUNT_FIRST_READ - 3, COUNT_FIRST_READ + 1,
+                            COUNT_FIRST_READ + 3, checked);
       end
     $display("MEASURE counters disposition_counter_checks=%0d", checked);
     if (checked != wanted)

@@ -705,6 +705,10 @@ class dmt_trie_tests;
     return arrays[memory].exists(size) ? arrays[memory][size] : 0;
   endfunction
 
+  // With stagger set, the bundle behind the OPEN waits 2 cycles per round after the OPEN
+  // completes, so that its first operation lands at every point of the release after the walk.
+  bit stagger;
+
   // One array is made the only one of its block size in its memory (a child array at level 2
   // or 7, or a result array) and shrunk below that size by a commit. An OPEN with a short
   // bundle is queued right behind that COMMIT, so that the bundle meets the release of the
@@ -721,10 +725,6 @@ class dmt_trie_tests;
     end
     for (int round = 0; round < rounds; round++) race_round(race, round);
   endtask
-
-  // With stagger set, the bundle behind the OPEN waits 2 cycles per round after the OPEN
-  // completes, so that its first operation lands at every point of the release after the walk.
-  bit stagger;
 
   localparam int LADDER[4] = '{9, 17, 33, 65};
 

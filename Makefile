@@ -19,6 +19,8 @@ LINT_BUILDS := $(TOP):$(RTL_FILELIST) $(TOP):$(RTL_FILELIST),$(CHECKERS_FILELIST
 LINT_WAIVERS := rtl/dmt_lint.vlt
 
 TESTS_LIST := dv/tests.list
+# the rows too long for CI, run with TESTS_LIST=$(TESTS_LONG_LIST)
+TESTS_LONG_LIST := dv/tests_long.list
 KNOWN_FAILURES := dv/known_failures.list
 TEST_TIMEOUT ?= 600
 TESTS ?=
@@ -90,7 +92,7 @@ endif
 .PHONY: help check-tools lint test capacity elab model mutants faults synth ci coverage formal pnr pnr-units pnr-gate clean
 
 help:
-	@echo "make lint      Verilator -Wall and slang on every shipped build"
+	@echo "make lint      Verilator -Wall and slang on every shipped build, slang on every testbench"
 	@echo "make test      the tests of $(TESTS_LIST) (TESTS='a b' runs some of them)"
 	@echo "make capacity  the route table's capacity fills of $(CAPACITY_LIST) (not in CI)"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
@@ -125,6 +127,15 @@ lint:
 	  echo "lint: slang on $${lists//,/ }"; \
 	  slang -q --top $$top -Wextra -Werror --error-limit 0 $$files -f $(MODELS_FILELIST) \
 	    > $$log.slang.log 2>&1 || status=1; \
+	  cat $$log.slang.log; \
+	done; \
+	for build in $$(sed 's/#.*//' $(TESTS_LIST) $(TESTS_LONG_LIST) $(CAPACITY_LIST) | \
+	    awk 'NF >= 3 {print $$2 ":" $$3}' | sort -u); do \
+	  number=$$((number + 1)); \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  log=$(BUILD_DIR)/lint/build$$number; \
+	  echo "lint: slang on testbench $$top of $$list, errors only"; \
+	  slang -q --top $$top --exclude-ext c --error-limit 0 -f $$list > $$log.slang.log 2>&1 || status=1; \
 	  cat $$log.slang.log; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "lint: failed" >&2; exit 1; fi; \

@@ -249,8 +249,6 @@ def main():
     else:
         selected = [row for row in rows
                     if row["state"] == args.state or claimed_equivalent(row)]
-        if not selected:
-            problems += 1
     claimed = [row for row in selected if claimed_equivalent(row)]
     ready = []
     gone = 0
@@ -329,7 +327,7 @@ def main():
                         ("killed", "survived", "no build", "timeout", "no result", "line gone",
                          "proved", "not proved"))
     print(f"mutants: {len(runnable)} run, {summary}, {len(waived)} waived, {len(still_open)} open")
-    return 1 if problems or (args.ids and not selected) else 0
+    return 1 if problems or not selected else 0
 
 
 if __name__ == "__main__":

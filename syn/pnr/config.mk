@@ -95,4 +95,9 @@ export TNS_END_PERCENT = 100
 export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_timed.tcl
 
+# The clock tree and global routing repair setup and hold with a timing mode
+# per corner (corner_modes.tcl). The stages before the tree repair setup alone.
+export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/modes_ideal.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/modes_propagated.tcl
+
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff.tcl

@@ -25,13 +25,20 @@ if { [info exists ::env(DMT_CLOCK_LATENCY_BC)] && $::env(DMT_CLOCK_LATENCY_BC) n
   set latency_bc $::env(DMT_CLOCK_LATENCY_BC)
 }
 
-# The timer keeps one latency per clock for every corner, and reads -min and
-# -max of a latency as early and late rather than as hold and setup. The
-# virtual clock therefore carries the WC figure, and the hold budgets are
-# moved by the difference to the BC figure, so that setup is timed against the
-# WC insertion delay and hold against the BC one. The sign-off report times
-# each corner again with its own figure (signoff.tcl).
+# One mode of the timer keeps one latency per clock for every corner, and
+# reads -min and -max of a latency as early and late rather than as hold and
+# setup. Read as one mode, the virtual clock therefore carries the WC figure
+# and the hold budgets are moved by the difference to the BC figure. The
+# steps that repair hold read the constraints once per corner instead
+# (corner_modes.tcl), each with that corner's latency and the nominal hold
+# budgets, selected by DMT_TIMING_CORNER. The sign-off report times each
+# corner again with its own figure (signoff.tcl).
+set latency $latency_wc
 set hold_shift [expr { $latency_bc - $latency_wc }]
+if { [info exists ::env(DMT_TIMING_CORNER)] && $::env(DMT_TIMING_CORNER) ne "" } {
+  set latency $::env(DMT_CLOCK_LATENCY_$::env(DMT_TIMING_CORNER))
+  set hold_shift 0
+}
 
 set clock_ports [get_ports -quiet clk]
 set data_inputs [all_inputs]
@@ -45,10 +52,10 @@ set data_outputs [all_outputs]
 # until the tree is built, and is replaced by the tree once clocks propagate.
 if { [llength $clock_ports] > 0 } {
   create_clock -name clk -period $clock_period $clock_ports
-  set_clock_latency $latency_wc [get_clocks clk]
+  set_clock_latency $latency [get_clocks clk]
 }
 create_clock -name clk_unit -period $clock_period
-set_clock_latency -source $latency_wc [get_clocks clk_unit]
+set_clock_latency -source $latency [get_clocks clk_unit]
 
 # port budgets
 # A unit's rst_n is the output of the top-level reset synchronizer, so it is

@@ -883,11 +883,6 @@ unit                      output and inputs                 upstream ps         
                           ``seq_acl_lookup_valid``          valid of tables 1 and 5)
 ``dmt_acl_control``       ``init_memory_done_next`` from    98 (clear ready of a        532                     59 (maintenance ready)      689
                           ``memory_init_ready``             memory)
-``dmt_acl_control``       ``layout_memory_owner_write``     380 (owner write), 147      92 and 132              301 (mask register)         773
-                          from the owner write and its      (memory index)
-                          memory
-``dmt_acl_control``       ``layout_memory_owner_mask``      133 (owner register)        560                     83 (mask register)          776
-                          from the owner's mask index
 ``dmt_acl_control``       ``layout_stash_mask_value`` from  98 (stash mask register)    553                     71 (stash mask value)       722
                           ``upd_acl_stash_mask``
 ``dmt_acl_control``       ``lookup_stash_committed_s2``     104 (flag owner parity)     44                      62 (committed register)     210
@@ -962,9 +957,22 @@ and output buffers, the wires inside its die and the spread of its clock
 leaves around the assumed insertion delay to its share, which the budget must
 also hold. The allowance was first 200 ps, which left a unit on the tightest
 paths about 60 ps for these (the flip and discard outputs of the bundle
-controller missed their budget by 24 ps from a register, and an owner mask
-input of the ACL memory by 31 ps). At 150 ps every budget grows or stays,
-so a layout that met the earlier budgets also meets these.
+controller missed their budget by 24 ps from a register). At 150 ps every
+budget grows or stays, so a layout that met the earlier budgets also meets
+these.
+
+An owner write of the ACL update unit once crossed the ACL control unit to the
+memories in the same cycle, with budgets of 1,168 ps for the owner write and
+1,387 ps for the owner's mask at the memory inputs. Each memory loads its
+320-bit mask register from them, and the layout of ``dmt_acl_memory`` missed
+setup on that load, because the hold repair of the fast mask inputs padded the
+same register pins. The ACL control unit now registers the decoded owner
+write, the owner and the owner's mask, and the memories load them one cycle
+later. An owner write is accepted only while the memory and its mask hold no
+rule, so no lookup can tell the old owner from the new one. The update unit
+issues the write in the cycle after its check state and can reach the check
+state of its next command two cycles later at the earliest, which is the
+first cycle in which the memories show the new owner.
 
 ================  =====  =================  ==================================================================
 shares ps         S ps   budgets ps         path
@@ -987,12 +995,6 @@ shares ps         S ps   budgets ps         path
                                             ``dmt_acl_control``, ``dmt_acl_memory`` ``lookup_memory_start_s0``
 98 / 532 / 59     678    324 / 758 / 285    ``dmt_acl_memory`` ``memory_init_ready``, ``dmt_acl_control``,
                                             ``dmt_acl_memory`` ``init_memory_done_next``
-380 / 92 / 301    594    578 / 290 / 499    ``dmt_acl_update`` ``upd_acl_owner_write``, ``dmt_acl_control``,
-                                            ``dmt_acl_memory`` ``layout_memory_owner_write``
-147 / 132 / 301   787    410 / 394 / 563    ``dmt_acl_update`` ``upd_acl_owner_memory``, ``dmt_acl_control``,
-                                            ``dmt_acl_memory`` ``layout_memory_owner_write``
-133 / 560 / 83    591    330 / 757 / 280    ``dmt_acl_update`` ``upd_acl_owner``, ``dmt_acl_control``,
-                                            ``dmt_acl_memory`` ``layout_memory_owner_mask``
 98 / 553 / 71     645    313 / 768 / 286    ``dmt_acl_update`` ``upd_acl_stash_mask``, ``dmt_acl_control``,
                                             ``dmt_acl_stash`` ``layout_stash_mask_value``
 104 / 44 / 62     1,157  490 / 430 / 447    ``dmt_bundle_ctrl`` ``bundle_flag_parity``, ``dmt_acl_control``,

@@ -32,9 +32,10 @@ module dmt_acl_control
     input  logic [         ACL_KEY_W-1:0]                upd_acl_mask_value,
     input  logic                                         upd_acl_owner_write,
     input  logic [ACL_MEMORY_INDEX_W-1:0]                upd_acl_owner_memory,
-    input  logic [  ACL_MASK_INDEX_W-1:0]                upd_acl_owner_mask,
+    input  acl_owner_t                                   upd_acl_owner,
     output logic [         ACL_MASKS-1:0][ACL_KEY_W-1:0] acl_upd_masks,
     output logic [      ACL_MEMORIES-1:0]                layout_memory_owner_write,
+    output acl_owner_t                                   layout_memory_owner,
     output logic [         ACL_KEY_W-1:0]                layout_memory_owner_mask,
     output logic [         ACL_KEY_W-1:0]                layout_stash_mask_value
 );
@@ -47,6 +48,9 @@ module dmt_acl_control
 
   // layout
   logic [   ACL_MASKS-1:0][ACL_KEY_W-1:0] mask_q;
+  logic [ACL_MEMORIES-1:0]                owner_write_q;
+  acl_owner_t                             owner_q;
+  logic [   ACL_KEY_W-1:0]                owner_mask_q;
 
   // lookup pipeline, stage s0 is the key stage
   logic                                   lookup_start_s0;
@@ -95,14 +99,32 @@ module dmt_acl_control
     end
   end
 
-  assign acl_upd_masks            = mask_q;
-  assign layout_memory_owner_mask = mask_q[upd_acl_owner_mask];
-  assign layout_stash_mask_value  = mask_q[upd_acl_stash_mask];
+  assign acl_upd_masks           = mask_q;
+  assign layout_stash_mask_value = mask_q[upd_acl_stash_mask];
 
-  for (genvar j = 0; j < ACL_MEMORIES; j++) begin : g_owner_write
-    assign layout_memory_owner_write[j] = upd_acl_owner_write &&
-        upd_acl_owner_memory == ACL_MEMORY_INDEX_W'(j);
+  // Owner writes reach the memories one cycle after the update unit issues
+  // them, from registers here, because the decode and the mask select behind
+  // them left too little of the cycle for the memories' 320-bit mask load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_write_q <= '0;
+    end else begin
+      for (int j = 0; j < ACL_MEMORIES; j++) begin
+        owner_write_q[j] <= upd_acl_owner_write && upd_acl_owner_memory == ACL_MEMORY_INDEX_W'(j);
+      end
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (upd_acl_owner_write) begin
+      owner_q      <= upd_acl_owner;
+      owner_mask_q <= mask_q[upd_acl_owner.mask];
+    end
+  end
+
+  assign layout_memory_owner_write = owner_write_q;
+  assign layout_memory_owner       = owner_q;
+  assign layout_memory_owner_mask  = owner_mask_q;
 
   // key stage
   assign lookup_start_s0 = seq_acl_lookup_valid && init_done;

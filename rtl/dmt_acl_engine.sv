@@ -55,6 +55,7 @@ module dmt_acl_engine
   // layout
   logic    [ACL_MEMORIES-1:0]                       layout_memory_owner_write;
   logic    [   ACL_KEY_W-1:0]                       layout_memory_owner_mask;
+  acl_owner_t                                         layout_memory_owner;
   logic    [   ACL_KEY_W-1:0]                       layout_stash_mask_value;
 
   // lookup pipeline, stage s0 is the key stage
@@ -118,9 +119,10 @@ module dmt_acl_engine
       .upd_acl_mask_value        (upd_acl_mask_value),
       .upd_acl_owner_write       (upd_acl_owner_write),
       .upd_acl_owner_memory      (upd_acl_owner_memory),
-      .upd_acl_owner_mask        (upd_acl_owner.mask),
+      .upd_acl_owner             (upd_acl_owner),
       .acl_upd_masks             (acl_upd_masks),
       .layout_memory_owner_write (layout_memory_owner_write),
+      .layout_memory_owner       (layout_memory_owner),
       .layout_memory_owner_mask  (layout_memory_owner_mask),
       .layout_stash_mask_value   (layout_stash_mask_value)
   );
@@ -140,7 +142,7 @@ module dmt_acl_engine
         .layout_memory_mask_index  (upd_acl_mask_index),
         .layout_memory_mask_value  (upd_acl_mask_value),
         .layout_memory_owner_write (layout_memory_owner_write[j]),
-        .layout_memory_owner       (upd_acl_owner),
+        .layout_memory_owner       (layout_memory_owner),
         .layout_memory_owner_mask  (layout_memory_owner_mask),
         .memory_layout_owner       (acl_upd_owners[j]),
         .lookup_memory_start_s0    (lookup_memory_start_s0),

@@ -36,7 +36,7 @@ if { [info exists ::env(DMT_CLOCK_LATENCY_BC)] && $::env(DMT_CLOCK_LATENCY_BC) n
 set latency $latency_wc
 set hold_shift [expr { $latency_bc - $latency_wc }]
 if { [info exists ::env(DMT_TIMING_CORNER)] && $::env(DMT_TIMING_CORNER) ne "" } {
-  set latency $::env(DMT_CLOCK_LATENCY_$::env(DMT_TIMING_CORNER))
+  set latency [expr { $::env(DMT_TIMING_CORNER) eq "BC" ? $latency_bc : $latency_wc }]
   set hold_shift 0
 }
 

@@ -1,12 +1,11 @@
 set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # exact timing per corner
-# The constraints carry the WC latency of the unit clock and hold budgets
-# moved to the BC figure, because the timer keeps one latency for all corners.
+# The constraints that the flow wrote after global routing are those of the
+# WC mode of corner_modes.tcl, and one mode keeps one latency for all corners.
 # Here each corner is timed with its own latency and the nominal hold budgets,
-# and the constraints are put back afterwards.
-# The stage reads the constraints as the flow wrote them, so the nominal hold
-# budgets are taken from the source file and the latencies from the unit's row.
+# and the WC figures are put back afterwards. The nominal hold budgets are
+# taken from the source file and the latencies from the unit's row.
 set source_file [open $::env(DMT_SDC_FILE) r]
 foreach line [split [read $source_file] "\n"] {
   regexp {^set (input_delay_min|output_delay_min) (-?[0-9.]+)\s*$} $line -> name value
@@ -26,7 +25,6 @@ if { $input_delay_min > -$output_delay_min } {
   error "signoff: input_delay_min $input_delay_min exceeds the hold of outputs, [expr { -$output_delay_min }]"
 }
 set latency_wc $::env(DMT_CLOCK_LATENCY_WC)
-set hold_shift [expr { $::env(DMT_CLOCK_LATENCY_BC) - $latency_wc }]
 
 set clock_ports [get_ports -quiet clk]
 set data_inputs [all_inputs]
@@ -59,8 +57,7 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -group_path_count 1 -fields {slew cap fanout} \
     > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
 }
-time_unit_clock $latency_wc $data_inputs [expr { $input_delay_min + $hold_shift }] \
-  $data_outputs [expr { $output_delay_min - $hold_shift }]
+time_unit_clock $latency_wc $data_inputs $input_delay_min $data_outputs $output_delay_min
 
 # clock insertion delay per corner
 # The rising-edge latency of the report less any source latency of clk, which

@@ -3,7 +3,7 @@ module dmt_em_compare
 #(
     parameter int unsigned KEY_W = 64
 ) (
-    input logic [  KEY_W-1:0]                        lookup_compare_key_s3,
+    input logic [EM_WAYS-1:0]                        lookup_compare_key_equal_s3,
     input logic                                      lookup_compare_committed_s3,
     input logic [EM_WAYS-1:0][em_entry_w(KEY_W)-1:0] ram_compare_ways_s3,
 
@@ -23,17 +23,10 @@ module dmt_em_compare
 
   assign way_entry = ram_compare_ways_s3;
 
-  // key compare and flag check of every way
+  // flag check of every way, beside the key compare of the cycle before
   for (genvar way = 0; way < EM_WAYS; way++) begin : g_way
-    dmt_em_match #(
-        .KEY_W(KEY_W)
-    ) u_match (
-        .entry_flags     (way_entry[way].flags),
-        .entry_key       (way_entry[way].key),
-        .lookup_key      (lookup_compare_key_s3),
-        .lookup_committed(lookup_compare_committed_s3),
-        .entry_match     (compare_way_match_s3[way])
-    );
+    assign compare_way_match_s3[way] = lookup_compare_key_equal_s3[way] &&
+        entry_visible(way_entry[way].flags, lookup_compare_committed_s3);
   end
 
   // lowest matching way

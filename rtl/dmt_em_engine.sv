@@ -76,7 +76,6 @@ module dmt_em_engine
   logic          [   KEY_W-1:0]               lookup_key_s2;
   logic                                       lookup_valid_s3;
   logic                                       lookup_committed_s3;
-  logic          [   KEY_W-1:0]               lookup_key_s3;
 
   // stash
   stored_entry_t                              stash_write_entry;
@@ -104,7 +103,11 @@ module dmt_em_engine
   logic          [EM_BANKS-1:0][BUCKET_W-1:0] bank_ram_bucket;
   logic          [EM_BANKS-1:0][ EM_WAYS-1:0] bank_ram_way_enable;
   logic          [EM_BANKS-1:0][  BANK_W-1:0] bank_ram_write_data;
+  logic          [EM_BANKS-1:0][  BANK_W-1:0] bank_read_next;
+  logic          [EM_BANKS-1:0]               bank_read_pending;
   logic          [EM_BANKS-1:0][  BANK_W-1:0] bank_read_data;
+  logic          [EM_BANKS-1:0][ EM_WAYS-1:0] way_key_equal_s2;
+  logic          [EM_BANKS-1:0][ EM_WAYS-1:0] way_key_equal_s3;
   logic          [EM_BANKS-1:0][ EM_WAYS-1:0] way_match_s3;
   logic          [EM_BANKS-1:0]               bank_hit_s3;
   action_t       [EM_BANKS-1:0]               bank_action_s3;
@@ -225,7 +228,6 @@ module dmt_em_engine
   always_ff @(posedge clk) begin
     if (lookup_valid_s2) begin
       lookup_committed_s3 <= lookup_committed_s2;
-      lookup_key_s3       <= lookup_key_s2;
     end
   end
 
@@ -294,9 +296,10 @@ module dmt_em_engine
     );
 
     dmt_ram_sp #(
-        .DEPTH (BUCKETS),
-        .LANE_W(ENTRY_W),
-        .LANES (EM_WAYS)
+        .DEPTH          (BUCKETS),
+        .LANE_W         (ENTRY_W),
+        .LANES          (EM_WAYS),
+        .OUTPUT_REGISTER(1'b0)
     ) u_ram (
         .clk            (clk),
         .ram_request    (bank_ram_request[bank]),
@@ -304,8 +307,32 @@ module dmt_em_engine
         .ram_address    (bank_ram_bucket[bank]),
         .ram_lane_enable(bank_ram_way_enable[bank]),
         .ram_write_data (bank_ram_write_data[bank]),
-        .ram_read_data  (bank_read_data[bank])
+        .ram_read_data  (bank_read_next[bank])
     );
+
+    // The key compare takes the read data in s2, as it leaves the memory,
+    // and the flag check and way select follow in s3, because across the
+    // memories of a wide table one cycle did not hold both.
+    always_ff @(posedge clk) begin
+      bank_read_pending[bank] <= bank_ram_request[bank] && !bank_ram_write[bank];
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_read_pending[bank]) begin
+        bank_read_data[bank] <= bank_read_next[bank];
+      end
+    end
+
+    // the key is the low field of a stored entry
+    for (genvar way = 0; way < EM_WAYS; way++) begin : g_key_compare
+      assign way_key_equal_s2[bank][way] = bank_read_next[bank][way*ENTRY_W+:KEY_W] == lookup_key_s2;
+    end
+
+    always_ff @(posedge clk) begin
+      if (lookup_valid_s2) begin
+        way_key_equal_s3[bank] <= way_key_equal_s2[bank];
+      end
+    end
 
     for (genvar way = 0; way < EM_WAYS; way++) begin : g_response
       assign em_upd_rsp_entries[bank][way] = widen_entry(
@@ -317,7 +344,7 @@ module dmt_em_engine
     dmt_em_compare #(
         .KEY_W(KEY_W)
     ) u_compare (
-        .lookup_compare_key_s3      (lookup_key_s3),
+        .lookup_compare_key_equal_s3(way_key_equal_s3[bank]),
         .lookup_compare_committed_s3(lookup_committed_s3),
         .ram_compare_ways_s3        (bank_read_data[bank]),
         .compare_way_match_s3       (way_match_s3[bank]),

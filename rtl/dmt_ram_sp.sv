@@ -2,6 +2,7 @@ module dmt_ram_sp #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned LANE_W = 32,
     parameter int unsigned LANES = 1,
+    parameter bit OUTPUT_REGISTER = 1'b1,
     localparam int unsigned ADDRESS_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned DATA_W = LANES * LANE_W
 ) (
@@ -100,7 +101,10 @@ module dmt_ram_sp #(
   localparam macro_kind_e MACRO = select_macro(DEPTH, LANE_W, LANES);
 
   logic read_request;
+  // unused without the output register
+  /* verilator lint_off UNUSEDSIGNAL */
   logic read_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_request = ram_request && !ram_write;
 
@@ -133,10 +137,14 @@ module dmt_ram_sp #(
     end
 
     // output register
-    always_ff @(posedge clk) begin
-      if (read_pending) begin
-        ram_read_data <= read_stage;
+    if (OUTPUT_REGISTER) begin : g_output
+      always_ff @(posedge clk) begin
+        if (read_pending) begin
+          ram_read_data <= read_stage;
+        end
       end
+    end else begin : g_direct
+      assign ram_read_data = read_stage;
     end
 
   end else begin : g_macros
@@ -276,7 +284,8 @@ module dmt_ram_sp #(
       end
     end
 
-    // second read cycle: row select and output register
+    // second read cycle: row select and output register; without the
+    // register the data is valid in the cycle after the read alone
     always_ff @(posedge clk) begin
       if (read_request) begin
         read_row <= request_row;
@@ -292,11 +301,17 @@ module dmt_ram_sp #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (read_pending) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          ram_read_data[lane*LANE_W+:LANE_W] <= selected_read_data[lane][LANE_W-1:0];
+    if (OUTPUT_REGISTER) begin : g_output
+      always_ff @(posedge clk) begin
+        if (read_pending) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            ram_read_data[lane*LANE_W+:LANE_W] <= selected_read_data[lane][LANE_W-1:0];
+          end
         end
+      end
+    end else begin : g_direct
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_data
+        assign ram_read_data[lane*LANE_W+:LANE_W] = selected_read_data[lane][LANE_W-1:0];
       end
     end
 

@@ -879,8 +879,6 @@ unit                      output and inputs                 upstream ps         
                           ``dmt_upd_command``               (exact-match stash use),                            (``dmt_upd_command``
                                                             124 (ACL occupancy), 155                            status)
                                                             (route count)
-``dmt_acl_control``       ``lookup_memory_start_s0`` from   106 (sequencer lookup       112                     248 (masked key)            466
-                          ``seq_acl_lookup_valid``          valid of tables 1 and 5)
 ``dmt_acl_control``       ``init_memory_done_next`` from    98 (clear ready of a        532                     59 (maintenance ready)      689
                           ``memory_init_ready``             memory)
 ``dmt_acl_control``       ``layout_stash_mask_value`` from  98 (stash mask register)    553                     71 (stash mask value)       722
@@ -912,8 +910,7 @@ unit                      output and inputs                 upstream ps         
 ========================  ================================  ==========================  ======================  ==========================  ========
 
 The sum of a row with several sources is that of its longest path. The
-sequencer's lookup valid is a bus of one bit per table, and only the bits of
-tables 1 and 5 (106 ps) reach the ACL control unit. The outputs of the last
+outputs of the last
 two rows are read only by the bound checker of the ACL engine, so no
 register-to-register path of the block passes them, and they need no budget.
 
@@ -945,9 +942,7 @@ Each port of the path then gets a maximum delay:
 Where one port lies on several paths, the largest delay wins. Every other port
 keeps the flat 400 ps, and the minimum delays are not changed. The delays are
 listed in ``syn/pnr/ports.txt``, one row per port under the path that sets it.
-A bus port takes the delay of its tightest path for every bit, unless only
-some of its bits take the path, in which case those bits are named alone (the
-ACL bits of the sequencer's lookup valid). The four outputs of the update
+A bus port takes the delay of its tightest path for every bit. The four outputs of the update
 command unit on the log count path take the share of the slowest of them.
 
 The shares were taken under the flat port delays. Synthesis trades spare time
@@ -974,6 +969,11 @@ issues the write in the cycle after its check state and can reach the check
 state of its next command two cycles later at the earliest, which is the
 first cycle in which the memories show the new owner.
 
+The lookup start crossed the ACL control unit to the memories in the same way,
+where it enabled the 320-bit masked key register of each memory. That
+register now loads in every cycle and the start no longer leaves the control
+unit, because the hash of the masked key is taken only in s1 of a lookup.
+
 ================  =====  =================  ==================================================================
 shares ps         S ps   budgets ps         path
 ================  =====  =================  ==================================================================
@@ -991,8 +991,6 @@ shares ps         S ps   budgets ps         path
                                             ``dmt_upd_command`` ``upd_command_occupancy``
 97 / 22 / 335     913    402 / 326 / 639    ``dmt_em_maint`` ``router_stash_used``, ``dmt_upd_status``,
                                             ``dmt_csr`` ``upd_csr_stash_used``
-106 / 112 / 248   901    407 / 412 / 548    ``dmt_sequencer`` ``seq_engine_lookup_valid[1]`` and ``[5]``,
-                                            ``dmt_acl_control``, ``dmt_acl_memory`` ``lookup_memory_start_s0``
 98 / 532 / 59     678    324 / 758 / 285    ``dmt_acl_memory`` ``memory_init_ready``, ``dmt_acl_control``,
                                             ``dmt_acl_memory`` ``init_memory_done_next``
 98 / 553 / 71     645    313 / 768 / 286    ``dmt_acl_update`` ``upd_acl_stash_mask``, ``dmt_acl_control``,

@@ -10,7 +10,6 @@ module dmt_acl_control
     input logic [ACL_KEY_W-1:0] kb_acl_key,
     input logic                 bundle_acl_flag_parity,
 
-    output logic                 lookup_memory_start_s0,
     output logic                 lookup_memory_valid_s1,
     output logic                 lookup_engine_valid_s2,
     output logic                 lookup_memory_committed_s4,
@@ -174,7 +173,6 @@ module dmt_acl_control
     end
   end
 
-  assign lookup_memory_start_s0     = lookup_start_s0;
   assign lookup_memory_valid_s1     = lookup_valid_s1;
   assign lookup_engine_valid_s2     = lookup_valid_s2;
   assign lookup_memory_committed_s4 = lookup_committed_s4;

@@ -59,7 +59,6 @@ module dmt_acl_engine
   logic    [   ACL_KEY_W-1:0]                       layout_stash_mask_value;
 
   // lookup pipeline, stage s0 is the key stage
-  logic                                             lookup_memory_start_s0;
   logic                                             lookup_memory_valid_s1;
   logic                                             lookup_valid_s2;
   logic                                             lookup_memory_committed_s4;
@@ -101,7 +100,6 @@ module dmt_acl_engine
       .seq_acl_gen_parity        (seq_acl_gen_parity),
       .kb_acl_key                (kb_acl_key),
       .bundle_acl_flag_parity    (bundle_acl_flag_parity),
-      .lookup_memory_start_s0    (lookup_memory_start_s0),
       .lookup_memory_valid_s1    (lookup_memory_valid_s1),
       .lookup_engine_valid_s2    (lookup_valid_s2),
       .lookup_memory_committed_s4(lookup_memory_committed_s4),
@@ -145,7 +143,6 @@ module dmt_acl_engine
         .layout_memory_owner       (layout_memory_owner),
         .layout_memory_owner_mask  (layout_memory_owner_mask),
         .memory_layout_owner       (acl_upd_owners[j]),
-        .lookup_memory_start_s0    (lookup_memory_start_s0),
         .lookup_memory_key_s0      (kb_acl_key),
         .lookup_memory_valid_s1    (lookup_memory_valid_s1),
         .lookup_memory_valid_s2    (lookup_valid_s2),

@@ -22,7 +22,6 @@ module dmt_acl_memory
     output acl_owner_t                        memory_layout_owner,
 
     // lookup
-    input  logic                 lookup_memory_start_s0,
     input  logic [ACL_KEY_W-1:0] lookup_memory_key_s0,
     input  logic                 lookup_memory_valid_s1,
     input  logic                 lookup_memory_valid_s2,
@@ -115,10 +114,10 @@ module dmt_acl_memory
 
   // Every memory registers its own masked key, which keeps the fanout of a
   // key bit inside the hash stage down to the few xor trees of one memory.
+  // The register loads in every cycle, because the lookup start arrives late
+  // from the ACL control unit and the hash is taken only in s1 of a lookup.
   always_ff @(posedge clk) begin
-    if (lookup_memory_start_s0) begin
-      masked_key_s1 <= lookup_memory_key_s0 & memory_mask_q;
-    end
+    masked_key_s1 <= lookup_memory_key_s0 & memory_mask_q;
   end
 
   // stage 1: hash of the masked key

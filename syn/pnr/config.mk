@@ -78,6 +78,22 @@ export DMT_MACRO_ROWS = 4
 export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macro_rows.tcl
 endif
 
+# dmt_em_engine_t2: its 192 macros, placed by the macro placer on a die at 40% (1,645,014 um2),
+# left 52,589 tracks of global route overflow and a clock tree of 1.4 to 1.7 ns. Each bank is
+# one pair of rows, the two rows of its memory facing each other, with the four lanes of each
+# column side by side, so that a bit of the write data and the way select of a column stay
+# local. The pairs stand above a band for the stash and the hash (io_em_engine_t2.tcl).
+ifeq ($(DMT_UNIT),dmt_em_engine_t2)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 1220 990
+export CORE_AREA = 2 2 1218 988
+export DMT_MACRO_ROWS = 4
+export DMT_MACRO_ORDER = row_column_lane
+export DMT_MACRO_ORIGIN_Y = 140
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macro_rows.tcl
+export PRE_IO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/io_em_engine_t2.tcl
+endif
+
 # dmt_reset_sync: its two registers give a core too narrow for the power straps (PDN-0185)
 ifeq ($(DMT_UNIT),dmt_reset_sync)
 export CORE_UTILIZATION =

@@ -7,18 +7,21 @@ PNR_CONFIG = syn/pnr/config.mk
 PNR_SDC = syn/pnr/constraint.sdc
 PNR_UNIT_TABLE = syn/pnr/units.txt
 PNR_PORT_TABLE = syn/pnr/ports.txt
-PNR_UNITS ?= dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_bundle_ctrl \
-	dmt_key_builder dmt_key_builder_t1 dmt_key_builder_t2 dmt_key_builder_t3 dmt_key_builder_t4 \
-	dmt_sequencer dmt_reset_sync \
-	dmt_em_engine dmt_em_engine_t2 dmt_em_engine_t4 \
-	dmt_acl_control dmt_acl_memory dmt_acl_priority dmt_acl_stash \
+# The largest units come first, so that two side by side end at about the same
+# time, and the two largest, which take 7 to 10 GB each, run beside each other
+# and not beside a third large one.
+PNR_UNITS ?= dmt_acl_update dmt_em_engine_t2 dmt_em_maint dmt_lpm_update dmt_sequencer \
+	dmt_em_engine_t4 dmt_em_engine dmt_acl_stash \
 	dmt_lpm_root_table dmt_lpm_result_table $(foreach level,0 1 2 3 4 5 6 7,dmt_lpm_level_$(level)) \
-	dmt_upd_status dmt_upd_command dmt_em_maint dmt_acl_update dmt_lpm_update
-PNR_JOBS ?= $(JOBS)
+	dmt_acl_control dmt_acl_memory $(foreach memory,1 2 3 4 5 6 7 8 9 10 11 12 13 14 15,dmt_acl_memory_$(memory)) \
+	dmt_acl_priority dmt_bundle_ctrl dmt_upd_status dmt_upd_command \
+	dmt_key_builder dmt_key_builder_t1 dmt_key_builder_t2 dmt_key_builder_t3 dmt_key_builder_t4 \
+	dmt_cpl_tx dmt_csr dmt_cmd_rx dmt_reset_sync
+# units laid out side by side, each with PNR_JOBS threads
+PNR_PARALLEL ?= 2
+PNR_JOBS ?= $(shell echo $$(( $(JOBS) / $(PNR_PARALLEL) > 0 ? $(JOBS) / $(PNR_PARALLEL) : 1 )))
 # RTL revision to lay out, as a git revision; empty takes the working tree
 PNR_RTL_REV ?=
-# units laid out side by side, each with PNR_JOBS threads
-PNR_PARALLEL ?= 1
 # Largest difference in ps between the measured insertion delay of a unit at
 # WC or BC and its latency for that corner in syn/pnr/units.txt. One buffer level of the clock tree
 # takes 27 to 51 ps at WC (dmt_cpl_tx), while the insertion delay of that unit

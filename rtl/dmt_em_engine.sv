@@ -30,6 +30,10 @@ module dmt_em_engine
   localparam int unsigned ENTRY_W = em_entry_w(KEY_W);
   localparam int unsigned BUCKETS = 2 ** BUCKET_W;
   localparam int unsigned BANK_W = EM_WAYS * ENTRY_W;
+  // the key is compared in parts of the width of a deep memory column, so
+  // that each part's compare stays beside the memory that holds its bits
+  localparam int unsigned KEY_PART_W = 39;
+  localparam int unsigned KEY_PARTS = (KEY_W + KEY_PART_W - 1) / KEY_PART_W;
 
   typedef struct packed {
     entry_flags_t           flags;
@@ -106,7 +110,8 @@ module dmt_em_engine
   logic          [EM_BANKS-1:0][  BANK_W-1:0] bank_read_next;
   logic          [EM_BANKS-1:0]               bank_read_pending;
   logic          [EM_BANKS-1:0][  BANK_W-1:0] bank_read_data;
-  logic          [EM_BANKS-1:0][ EM_WAYS-1:0] way_key_equal_s2;
+  logic          [EM_BANKS-1:0][ EM_WAYS-1:0][KEY_PARTS-1:0] key_part_equal_s2;
+  logic          [EM_BANKS-1:0][ EM_WAYS-1:0][KEY_PARTS-1:0] key_part_equal_s3;
   logic          [EM_BANKS-1:0][ EM_WAYS-1:0] way_key_equal_s3;
   logic          [EM_BANKS-1:0][ EM_WAYS-1:0] way_match_s3;
   logic          [EM_BANKS-1:0]               bank_hit_s3;
@@ -325,12 +330,20 @@ module dmt_em_engine
 
     // the key is the low field of a stored entry
     for (genvar way = 0; way < EM_WAYS; way++) begin : g_key_compare
-      assign way_key_equal_s2[bank][way] = bank_read_next[bank][way*ENTRY_W+:KEY_W] == lookup_key_s2;
+      for (genvar part = 0; part < KEY_PARTS; part++) begin : g_part
+        localparam int unsigned LOW = part * KEY_PART_W;
+        localparam int unsigned WIDTH = (KEY_W - LOW < KEY_PART_W) ? KEY_W - LOW : KEY_PART_W;
+
+        assign key_part_equal_s2[bank][way][part] =
+            bank_read_next[bank][way*ENTRY_W+LOW+:WIDTH] == lookup_key_s2[LOW+:WIDTH];
+      end
+
+      assign way_key_equal_s3[bank][way] = &key_part_equal_s3[bank][way];
     end
 
     always_ff @(posedge clk) begin
       if (lookup_valid_s2) begin
-        way_key_equal_s3[bank] <= way_key_equal_s2[bank];
+        key_part_equal_s3[bank] <= key_part_equal_s2[bank];
       end
     end
 

@@ -76,7 +76,8 @@ ACL placement and capacity                     top_acl_capacity, top_acl_capacit
                                                top_acl_layout
 longest prefix match, IPv4 and IPv6            top_route_mix, top_route_cover               ``route_ipv4.*``,
                                                                                             ``route_ipv6.*``
-key selects and layout commands                top_layout, top_acl_layout                   ``status.busy``
+key selects and layout commands                top_layout, top_acl_layout,                  ``status.busy``
+                                               top_layout_back_to_back
 bundles with commit, abort and failure         top_failed_bundles, top_random_traffic,      ``bundle_end.*``
                                                top_walk_commit, top_walk_abort,
                                                top_walk_fail, top_walk_stall
@@ -365,6 +366,20 @@ acceptance. One offset puts the command into the cycle in which the sweep's
 only write reaches the ACL router, so the command is judged while that write
 is still on its way to the memory. The table is empty after the sweep, and
 the model expects OK at every offset.
+
+Layout commands back to back
+----------------------------
+
+The ``top_layout_back_to_back`` row sends ACL_MASK and ACL_OWNER of ACL
+table 1 or 5 with no idle beat before the OPEN and the ACL_ADDs that use them,
+while the completion stream is always ready. A mask gets a new value and its
+first memory right before its adds, and a memory moves to another mask right
+before adds under the new owner and under the mask that lost it. Two
+ACL_OWNER commands of one memory follow each other, so that the second is
+judged on the owner that the first gave: BUSY after a mask that holds rules,
+OK after an empty one. Every add must complete OK, and one key for each rule
+must hit it. Each of the eight rounds draws its memories and masks from the
+seed and clears the table's rules and layout at its end.
 
 Reserve release race
 --------------------

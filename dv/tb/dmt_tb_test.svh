@@ -132,6 +132,7 @@ class dmt_test;
       "stash_overflow": test_stash_overflow();
       "reopen_acl": test_reopen_acl();
       "layout_sweep_end": test_layout_sweep_end();
+      "layout_back_to_back": test_layout_back_to_back();
       "acl_stash_full": test_acl_stash_full();
       "route_pressure": test_route_pressure();
       "cuckoo_path": test_cuckoo_path();
@@ -669,6 +670,13 @@ class dmt_test;
   extern task test_stash_overflow();
   extern task test_reopen_acl();
   extern task test_layout_sweep_end();
+  extern function dmt_rule acl_rule_under(int t, int mask_index, logic [ACL_KEY_W-1:0] mask);
+  extern function void send_acl_adds(int t, int mask_index, logic [ACL_KEY_W-1:0] mask, int count,
+                                     inout dmt_rule rules[$], inout dmt_command adds[$]);
+  extern task present_acl_hits(int t, dmt_rule rules[$], logic [ACL_KEY_W-1:0] masks[8],
+                               string what);
+  extern function logic [ACL_KEY_W-1:0] random_byte_mask();
+  extern task test_layout_back_to_back();
   extern function void acl_mates(int t, int mask_index, key_t base, int count,
                                  output key_t mates[$]);
   extern task watch_start();

@@ -534,3 +534,186 @@ task dmt_test::test_acl_layout();
     check_all_registers();
   end
 endtask
+
+// a rule under a mask value that the model takes only when its ACL_MASK completes
+function dmt_rule dmt_test::acl_rule_under(int t, int mask_index, logic [ACL_KEY_W-1:0] mask);
+  dmt_rule rule = random_acl_rule(t, mask_index);
+  for (int w = 0; w < int'(ACL_KEY_W) / 32; w++) rule.key[32*w+:32] = $urandom();
+  rule.key = key_t'(rule.key[ACL_KEY_W-1:0] & mask);
+  return rule;
+endfunction
+
+// adds under one mask value, back to back, with noise in the key bits the mask clears
+function void dmt_test::send_acl_adds(int t, int mask_index, logic [ACL_KEY_W-1:0] mask,
+                                      int count, inout dmt_rule rules[$],
+                                      inout dmt_command adds[$]);
+  for (int i = 0; i < count; i++) begin
+    dmt_rule rule = acl_rule_under(t, mask_index, mask);
+    dmt_rule sent = rule.copy();
+    for (int w = 0; w < int'(ACL_KEY_W) / 32; w++) sent.key[32*w+:32] = $urandom();
+    sent.key = key_t'((sent.key[ACL_KEY_W-1:0] & ~mask) | rule.key[ACL_KEY_W-1:0]);
+    rules.push_back(rule);
+    adds.push_back(send(dmt_command::acl_add(sent, host.tag()), 1'b1));
+  end
+endfunction
+
+// one packet aimed at each rule, which the model must show hitting that rule
+task dmt_test::present_acl_hits(int t, dmt_rule rules[$], logic [ACL_KEY_W-1:0] masks[8],
+                                string what);
+  foreach (rules[i]) begin
+    hv_t hv = dmt_layout::place_masked(t, rules[i].key, masks[rules[i].mask_index], hv_for(
+                                       0, dmt_layout::random_key(0)));
+    expect_lookup(hv, t, 1'b1, rules[i].action_ptr, what);
+    present(hv);
+  end
+  cycles(2 * rules.size() + 200);
+endtask
+
+// four to eight whole key bytes
+function logic [ACL_KEY_W-1:0] dmt_test::random_byte_mask();
+  int first = $urandom_range(0, 35);
+  int last = first + $urandom_range(3, 7);
+  return byte_mask(first, last > 39 ? 39 : last);
+endfunction
+
+// ACL_MASK, ACL_OWNER and the bundles that use them with no idle beat between commands and
+// the completion stream always ready, on both ACL tables and on random memories and masks
+task dmt_test::test_layout_back_to_back();
+  int rounds = 4;
+  void'($value$plusargs("rounds=%d", rounds));
+  start();
+  if (!model.acl_built) begin
+    dmt_report::error("the model takes the ACL engines as not built (MODEL_ACL_ENGINES)");
+    return;
+  end
+  host.gap_percent = 0;
+  parser.hit_percent = '{20, 60, 20, 0, 20, 60};
+  parser.start(1'b0);
+
+  for (int round = 0; round < 2 * rounds; round++) begin
+    int t = round % 2 == 0 ? 1 : 5;
+    int memories[16];
+    int mask_order[8];
+    int with_rules;
+    int spare;
+    int fresh;
+    int other;
+    int target;
+    bit behind_commit = $urandom_range(0, 1);
+    logic [ACL_KEY_W-1:0] masks[8];
+    logic [ACL_KEY_W-1:0] old_mask;
+    dmt_command first;
+    dmt_command second;
+    dmt_command layout[$];
+    dmt_command adds[$];
+    dmt_command commits[$];
+    dmt_rule step_rules[$];
+
+    foreach (memories[k]) memories[k] = k;
+    foreach (mask_order[m]) mask_order[m] = m;
+    memories.shuffle();
+    mask_order.shuffle();
+    with_rules = mask_order[0];
+    spare = mask_order[1];
+    fresh = mask_order[2];
+    other = mask_order[3];
+    foreach (masks[m]) masks[m] = '0;
+    $display("round %0d: table %0d memories %0d,%0d,%0d,%0d masks %0d,%0d,%0d,%0d%s", round, t,
+             memories[0], memories[1], memories[2], memories[3], with_rules, spare, fresh, other,
+             behind_commit ? ", owner change behind the first commit" : "");
+
+    // four masks set, and a memory owned by the spare mask
+    for (int i = 0; i < 4; i++) begin
+      masks[mask_order[i]] = random_byte_mask();
+      layout.push_back(send(dmt_command::acl_mask(t, mask_order[i], masks[mask_order[i]],
+                                                  host.tag())));
+    end
+    layout.push_back(send(dmt_command::acl_owner(t, memories[1], spare, 1'b0, host.tag())));
+    wait_commands();
+    foreach (layout[i]) expect_status(layout[i], STATUS_OK, "ACL layout of the round");
+
+    // a new mask value and a first memory, then adds at once
+    layout.delete();
+    old_mask = masks[with_rules];
+    do masks[with_rules] = random_byte_mask(); while (masks[with_rules] == old_mask);
+    layout.push_back(send(dmt_command::acl_mask(t, with_rules, masks[with_rules], host.tag()),
+                          1'b1));
+    layout.push_back(send(dmt_command::acl_owner(t, memories[0], with_rules, 1'b0, host.tag()),
+                          1'b1));
+    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+    send_acl_adds(t, with_rules, masks[with_rules], $urandom_range(20, 40), step_rules, adds);
+    commits.push_back(send(make_control(OP_BUNDLE_COMMIT), 1'b1));
+
+    // an owner change, then adds under the new owner and under the mask that lost the memory
+    if (!behind_commit) wait_commands();
+    target = $urandom_range(0, 1) == 0 ? with_rules : fresh;
+    layout.push_back(send(dmt_command::acl_owner(t, memories[1], target, 1'b0, host.tag()), 1'b1));
+    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+    send_acl_adds(t, target, masks[target], target == fresh ? $urandom_range(20, 40) :
+                  $urandom_range(5, 15), step_rules, adds);
+    send_acl_adds(t, spare, masks[spare], $urandom_range(1, 3), step_rules, adds);
+    commits.push_back(send(make_control(OP_BUNDLE_COMMIT), 1'b1));
+    wait_commands();
+    foreach (layout[i]) expect_status(layout[i], STATUS_OK, "layout command right before adds");
+
+    // given to a mask with rules, the memory is busy for the second owner command
+    first = send(dmt_command::acl_owner(t, memories[2], with_rules, 1'b0, host.tag()), 1'b1);
+    second = send(dmt_command::acl_owner(t, memories[2], other, $urandom_range(0, 1), host.tag()),
+                  1'b1);
+    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+    send_acl_adds(t, with_rules, masks[with_rules], $urandom_range(5, 15), step_rules, adds);
+    commits.push_back(send(make_control(OP_BUNDLE_COMMIT), 1'b1));
+    wait_commands();
+    expect_status(first, STATUS_OK, "owner of an unowned memory");
+    expect_status(second, STATUS_BUSY, "second owner command after the memory went to rules");
+
+    // given to an empty mask, the memory can move again at once
+    first = send(dmt_command::acl_owner(t, memories[3], other, 1'b0, host.tag()), 1'b1);
+    second = send(dmt_command::acl_owner(t, memories[3], fresh, 1'b0, host.tag()), 1'b1);
+    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+    send_acl_adds(t, fresh, masks[fresh], $urandom_range(20, 30), step_rules, adds);
+    commits.push_back(send(make_control(OP_BUNDLE_COMMIT), 1'b1));
+    wait_commands();
+    expect_status(first, STATUS_OK, "owner of an unowned memory");
+    expect_status(second, STATUS_OK,
+                  "second owner command after the memory went to an empty mask");
+
+    // a memory whose mask holds rules stays busy for both
+    first = send(dmt_command::acl_owner(t, memories[0], other, 1'b0, host.tag()), 1'b1);
+    second = send(dmt_command::acl_owner(t, memories[0], 0, 1'b1, host.tag()), 1'b1);
+    wait_commands();
+    expect_status(first, STATUS_BUSY, "owner change of a memory whose mask holds rules");
+    expect_status(second, STATUS_BUSY, "second owner change of a memory whose mask holds rules");
+    foreach (adds[i]) expect_status(adds[i], STATUS_OK, "add right behind layout commands");
+    foreach (commits[i])
+    expect_status(commits[i], STATUS_OK, "commit of adds behind layout commands");
+
+    // packets at every rule, then the registers
+    present_acl_hits(t, step_rules, masks, "rule added right behind layout commands");
+    quiesce();
+    check_all_registers();
+    parser.start(1'b0);
+
+    // every rule deleted, and the layout cleared right behind the commit
+    layout.delete();
+    commits.delete();
+    void'(send(make_control(OP_BUNDLE_OPEN), 1'b1));
+    foreach (model.store[t].committed[id])
+    void'(send(dmt_command::acl_delete(model.store[t].committed[id], host.tag()), 1'b1));
+    commits.push_back(send(make_control(OP_BUNDLE_COMMIT), 1'b1));
+    for (int m = 0; m < 8; m++)
+    layout.push_back(send(dmt_command::acl_mask(t, m, '0, host.tag()), 1'b1));
+    for (int k = 0; k < 16; k++)
+    layout.push_back(send(dmt_command::acl_owner(t, k, 0, 1'b1, host.tag()), 1'b1));
+    wait_commands();
+    expect_status(commits[0], STATUS_OK, "commit of the deletes");
+    foreach (layout[i]) expect_status(layout[i], STATUS_OK, "layout cleared after every rule went");
+    quiesce();
+    check_all_registers();
+    parser.start(1'b0);
+  end
+  $display("MEASURE layout_back_to_back rounds=%0d command_stall_cycles=%0d placement_predicted=%0d,%0d",
+           2 * rounds, host.stall_cycles, model.acl_exact[0], model.acl_exact[1]);
+  if (!model.acl_exact[0] || !model.acl_exact[1])
+    dmt_report::error("ACL placement is no longer predicted, with no add taken back in a bundle");
+endtask

@@ -588,7 +588,6 @@ module tb_acl;
                              output log_record_t record, output bit cancel,
                              output int unsigned cancel_index);
     int unsigned waited;
-    @(posedge clk);
     upd_acl_start     <= 1'b1;
     upd_acl_command   <= command;
     upd_acl_log_full  <= log_count >= LOG_DEPTH;
@@ -631,8 +630,10 @@ module tb_acl;
         log_cancel[cancel_index] = 1'b1;
       end
     end
-    // a stash write reaches the engine in the cycle of the done pulse and is stored at its end
-    @(posedge clk);
+    // A stash write reaches the engine in the cycle of the done pulse and is
+    // stored at its end. An owner command is followed at once, so that the
+    // next command checks the owner in the first cycle the memories show it.
+    if (command.header.opcode != OP_ACL_OWNER) @(posedge clk);
   endtask
 
   task automatic check_outcome(string what, status_e status, status_e expected_status, bit appended,
@@ -1305,6 +1306,24 @@ module tb_acl;
     rollback_bundle();
   endtask
 
+  // an owner command at once behind another on the same memory
+  task automatic owner_back_to_back();
+    for (int unsigned a = 0; a < ACL_TABLES; a++) begin
+      for (int j = 0; j < ACL_MEMORIES; j++) begin
+        if (model_owner[a][j] < 0 && memory_fill(a, j) == 0) begin
+          for (int m = 0; m < ACL_MASKS - 1; m++) begin
+            if (model_mask_occupancy[a][m] != 0) begin
+              acl_owner(a, j, m);
+              acl_owner(a, j, (m + 1) % (ACL_MASKS - 1));
+              break;
+            end
+          end
+          break;
+        end
+      end
+    end
+  endtask
+
   task automatic random_scenario();
     random_setup();
     lookup_enable  = 1'b1;
@@ -1312,6 +1331,7 @@ module tb_acl;
     for (int unsigned b = 0; b < RANDOM_BUNDLES; b++) begin
       random_bundle($urandom_range(1, 40));
       repeat ($urandom_range(3)) random_layout();
+      owner_back_to_back();
       if (b % 30 == 29) begin
         clear_mask($urandom_range(ACL_TABLES - 1), $urandom_range(1, 6));
       end

@@ -213,6 +213,13 @@ else
   status=1
 fi
 
+# The stage databases take up to 3 GB a unit, more than a disk holds for all
+# units, so only the final results stay unless PNR_KEEP_STAGES is 1.
+if [ "${PNR_KEEP_STAGES:-0}" != 1 ]; then
+  rm -f "$results"/[1-5]_*.odb "$results"/[1-5]_*.v "$results/6_1_fill.odb" "$results/6_1_merged.gds"
+  rm -rf "$eq_dir/in"
+fi
+
 note peak_memory_mb "$(awk '/^[0-9]+$/ && $1 > peak {peak = $1} END {printf "%d", peak / 1024}' "$memory_log")"
 
 if [ $status -eq 0 ]; then

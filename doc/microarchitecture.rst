@@ -128,10 +128,14 @@ cycle 91, and four delay stages follow it.
 
 Inside an exact-match engine, with the key in stage k, the hash is computed in
 k and registered, the bank reads are issued in k+1 (the stash is compared in
-the same cycle and the flag owner parity is sampled), read data is registered
-in k+3, the ways are compared and the flags checked in k+3, the winner is
-selected against the stash result in k+4, and hit and action are valid in
-stage k+5.
+the same cycle and the flag owner parity is sampled), the key is compared with
+the read data in k+2 as it leaves the memory, in parts of 39 bits that are
+registered apart, and the read data is registered in k+3, where the parts are
+joined and the flags checked. The winner is selected against the stash result
+in k+4, and hit and action are valid in stage k+5. The parts are the width of
+a column of the 2048-row memory, so that each part's compare stays beside the
+memory that holds its bits in table 2, whose 192 memories spread one cycle's
+compare too far.
 
 Every table has its engine in ``dmt_top``: ``dmt_em_engine`` for tables 0, 2
 and 4, ``dmt_acl_engine`` for tables 1 and 5 and ``dmt_lpm_engine`` for table

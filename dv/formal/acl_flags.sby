@@ -7,7 +7,7 @@ fault
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 8
+cover: depth 9
 fault: mode bmc
 fault: depth 10
 

@@ -69,6 +69,7 @@ module dmt_acl_flag_env
 
   // layout: memory m is owned by mask m, every mask value stays zero
   logic         [ $clog2(MASKS_USED+1)-1:0]                     layout_count_q;
+  logic         [ $clog2(MASKS_USED+1)-1:0]                     layout_shown_q;
   logic                                                         layout_done;
   logic                                                         owner_write;
   acl_owner_t                                                   owner;
@@ -186,16 +187,22 @@ module dmt_acl_flag_env
   );
 
   // layout, one owner write per used memory after reset
-  assign layout_done = 32'(layout_count_q) == MASKS_USED;
-  assign owner_write = !layout_done;
+  // The control unit registers an owner write, so a memory shows its owner
+  // one cycle after the count has moved past it.
+  assign owner_write = 32'(layout_count_q) != MASKS_USED;
   assign owner.owned = 1'b1;
   assign owner.mask  = MASK_W'(layout_count_q);
+  assign layout_done = 32'(layout_shown_q) == MASKS_USED;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       layout_count_q <= '0;
-    end else if (!layout_done) begin
-      layout_count_q <= layout_count_q + 1'b1;
+      layout_shown_q <= '0;
+    end else begin
+      if (owner_write) begin
+        layout_count_q <= layout_count_q + 1'b1;
+      end
+      layout_shown_q <= layout_count_q;
     end
   end
 
@@ -619,7 +626,7 @@ module dmt_acl_flag_env
   always_comb begin
     layout_ok = acl_upd_masks == '0 && memory_mask_zero == '1;
     for (int memory = 0; memory < ACL_MEMORIES; memory++) begin
-      if (memory < 32'(layout_count_q)) begin
+      if (memory < 32'(layout_shown_q)) begin
         layout_ok = layout_ok && acl_upd_owners[memory].owned &&
             32'(acl_upd_owners[memory].mask) == memory;
       end else begin

@@ -383,3 +383,48 @@ walk ready again. One case failed.
      - ``top_layout_sweep_end_select``, ``_mask`` and ``_owner``, and the
        count assertions of the ACL update unit's bound checker.
 
+
+A reviewer with no part in the layout changes timed a small netlist of one
+input, one register and one output under the per-corner timing modes of the
+unit flow, compared each corner's slacks with a hand computation and read the
+hooks. A second reviewer read the three RTL changes behind the layout fixes
+cycle by cycle and ran the ACL and exact-match tests, with one case added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - A unit with a WC latency of 260 ps and a BC latency of 150 ps is
+       timed as one mode at both corners. At WC an input's hold check uses
+       the BC launch, 110 ps too early, and an output's hold check 110 ps
+       too late, so the repair pads inputs that meet hold and may leave an
+       output that misses it.
+     - serious
+     - The clock tree and global routing stages time each corner in a mode
+       of its own, read from the unit constraints with that corner's
+       latency and the nominal hold budgets.
+     - the small netlist of the review (eight slacks equal to the hand
+       figures), and ``make pnr``
+   * - In the global routing stage the BC mode keeps an ideal clock, because
+       the mode's clock was looked up while the emptied mode was the mode of
+       commands, so BC hold is repaired against the assumed latency and not
+       the built tree.
+     - serious
+     - Each corner's mode is selected before its clock is looked up and set
+       propagated.
+     - the review's run of a placed 64-register design through the flow,
+       both modes propagated after the fix
+   * - An ACL_OWNER is followed at once by a second ACL_OWNER on the same
+       memory. With the owner write registered in the ACL control unit, the
+       second command's check reads the owner in the first cycle the memory
+       shows it, with no cycle to spare, and the unit test left a cycle
+       between commands, so one more cycle of delay went unseen.
+     - minor
+     - No RTL change is needed. The unit test now sends the next command at
+       once behind an owner command and follows owner commands back to back
+       on one memory; it failed on a copy with one more cycle of delay.
+     - ``acl_s1``, ``acl_x``, ``top_layout_back_to_back``

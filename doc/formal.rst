@@ -148,8 +148,10 @@ cycles earlier, which keeps the fault task short.
 
 Keys and masks other than zero, which select other buckets, and the layout
 commands, which change an owner only while its memory holds no rule, are
-left out of this proof. The top-level tests cover both. The cover task stops
-at depth 8, which reaches a new-generation packet that sees a pending add,
+left out of this proof. The top-level tests cover both. The environment
+writes one owner per used memory after reset, and each memory shows its
+owner one cycle after the write leaves the ACL control unit's register. The
+cover task stops at depth 9, which reaches a new-generation packet that sees a pending add,
 an old-generation packet that skips it, sweep and rollback writes beside a
 lookup, an open with a lookup in flight, and a stash rule against a memory
 rule. A pending delete seen by an old-generation packet needs a second
@@ -428,14 +430,16 @@ harness, ``make formal`` was run again with three jobs at a load average
 between 4 and 16, and the allocator's times in the tables are from that run.
 It passed in 390 s, and no task took more than a quarter of its limit (ACL
 prove task 214 s). The solver time of each task, as SymbiYosys counts it,
-is about a third to a half of its wall time.
+is about a third to a half of its wall time. The ACL task was run again after its
+cover depth went from 8 to 9, with two jobs beside other work: prove 162 s
+and cover 53 s. Its row keeps the times of the run above.
 
 .. table:: Task run times
 
    ============ ======= ======= =====================
    proof        prove   cover   cover depth
    ============ ======= ======= =====================
-   acl_flags    819 s   400 s   8
+   acl_flags    819 s   400 s   9
    buddy_blocks 118 s   52 s    26
    bundle_gen   53 s    41 s    24
    em_flags     496 s   130 s   24

@@ -13,10 +13,15 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
 }
 
-set order name
-if { [info exists ::env(DMT_MACRO_ORDER)] && $::env(DMT_MACRO_ORDER) ne "" } {
-  set order $::env(DMT_MACRO_ORDER)
+# a setting from the environment, or its default when unset or empty
+proc macro_setting { name default } {
+  if { [info exists ::env($name)] && $::env($name) ne "" } {
+    return $::env($name)
+  }
+  return $default
 }
+
+set order [macro_setting DMT_MACRO_ORDER name]
 set keyed {}
 foreach name $macro_names {
   set key $name
@@ -43,15 +48,9 @@ set channel 60.0
 set pair_gap 20.0
 set column_gap 40.0
 set origin_x 20.0
-set origin_y 20.0
-if { [info exists ::env(DMT_MACRO_ORIGIN_Y)] && $::env(DMT_MACRO_ORIGIN_Y) ne "" } {
-  set origin_y $::env(DMT_MACRO_ORIGIN_Y)
-}
+set origin_y [macro_setting DMT_MACRO_ORIGIN_Y 20.0]
 set rows $::env(DMT_MACRO_ROWS)
-set pair_columns 1
-if { [info exists ::env(DMT_MACRO_PAIR_COLUMNS)] && $::env(DMT_MACRO_PAIR_COLUMNS) ne "" } {
-  set pair_columns $::env(DMT_MACRO_PAIR_COLUMNS)
-}
+set pair_columns [macro_setting DMT_MACRO_PAIR_COLUMNS 1]
 set per_row [expr { ([llength $macro_names] + $rows - 1) / $rows }]
 set pairs_per_column [expr { ($rows / 2 + $pair_columns - 1) / $pair_columns }]
 set pair_height [expr { 2 * $macro_height + $channel + $pair_gap }]
